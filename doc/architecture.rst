@@ -1,0 +1,141 @@
+.. ============================================================================
+.. architecture.rst : units, storage, plan sequence and budgets
+.. ============================================================================
+
+=====================================
+Oystercatcher-BTP Architecture
+=====================================
+
+1 Overview
+==========
+
+One instance plans the return link of one beam. In superframe ``T`` the
+sequencer starts the plan for ``P = T + lead``. The plan is computed from one
+snapshot of the terminals, taken in a single scan. Capacity is then granted
+pass by pass, each granted burst is placed on a carrier and start unit, and
+the result is left in one of two plan buffers, from which the writer emits it.
+The block runs on one 400 MHz clock with one synchronous active-low reset.
+
+The block diagram below shows the seven units and the main data flow.
+
+.. code-block:: text
+
+    AXI4-Lite --> oc_cmd --tables, epoch----------------------------+
+                   |  ^ logon/logoff, commit check                   |
+                   v  |                                              v
+    ingest ---> oc_term --Es/N0--> oc_mcs          oc_seq <-- hub time
+                 |  ^                |              |  start, hold, deadline,
+                 |  +-scan requests--+----+         |  bank, abort
+                 +--snapshots------->+--> oc_alloc <+
+                                            |  ^
+                                            v  | burst request / result
+                                          oc_place --entries--> oc_out --> plan stream
+                                                                   +----> burst lists
+
+2 Units
+=======
+
+Each unit owns the state listed below and reaches other units only through
+the SystemVerilog interfaces of section 4.
+
+======== ========================================================= ===========================================================
+Unit     State                                                     Job
+======== ========================================================= ===========================================================
+oc_cmd   Registers, command and response queues, two banks of      AXI4-Lite slave, command execution and checks, commit
+         carrier, MODCOD and group tables, epoch, pending commit   binding, bank swap at plan start, reciprocals, counters,
+                                                                   interrupt
+oc_term  Terminal state and parameters                             Ingest at one message per cycle, logon and deferred
+                                                                   logoff, RBDC timeout, VBDC backlog and settlement, scan
+oc_mcs   Es/N0 state                                               Smoothing and hysteresis, class and MODCOD decision,
+                                                                   burst counts by exact ceilings
+oc_alloc Demand table, group lists, pointers                       Scan, list building, capacity passes, class hand-back
+oc_place Occupancy, free-slot vectors, timelines                   Slot bases, earliest-fit search, plan entry writes
+oc_seq   Superframe count, next target, deadline, buffer states    Hub time, plan start, drain and hold, abort, handoff
+oc_out   Two plan buffers with metadata                            Plan stream and burst lists, late drop, buffer release
+======== ========================================================= ===========================================================
+
+3 Plan Sequence
+===============
+
+A plan runs through the steps below, one plan at a time.
+
+1. oc_seq pulses the start with the target and the plan buffer to fill, and
+   raises the hold. oc_term stops ingest and finishes the messages in its
+   pipeline. oc_cmd executes the commands that were queued before the start,
+   then swaps banks when a commit is due, and reports the swap done.
+2. oc_seq advances the next target and starts the computation. oc_place
+   computes slot bases and clears occupancy, and oc_alloc scans tid
+   ``Terminals - 1`` down to 0 through oc_term and oc_mcs, writing a new
+   demand entry per tid and inserting it at the head of its group's lists.
+3. After the scan the hold ends. oc_alloc runs its passes and sends one burst
+   request at a time to oc_place, which answers with the carrier and start or
+   with no fit.
+4. When the passes end, or at the deadline once the CRA pass has ended, the
+   plan is finished and handed to oc_out, which emits it on both streams.
+
+4 Interfaces
+============
+
+The units are joined by the interfaces below. Widths and record types come
+from ``oc_pkg``.
+
+================= ======================== ================================================
+Interface         Between                  Carries
+================= ======================== ================================================
+oc_tables_if      oc_cmd to the others     Active bank tables, reciprocals, epoch, configuration
+oc_commit_if      oc_cmd and oc_seq        Next target, swap request and swap done
+oc_termcmd_if     oc_cmd and oc_term       Logon and logoff with result codes, sweep done
+oc_esn0_if        oc_term to oc_mcs        Es/N0 reports and logon initialisation
+oc_scan_if        oc_alloc, oc_term,       Scan requests with settlement, snapshots,
+                  oc_mcs                   demand records
+oc_burst_if       oc_alloc and oc_place    Burst requests and placement results
+oc_planwr_if      oc_place to oc_out       Plan metadata and entry writes by slot index
+oc_plan_ctrl_if   oc_seq and the others    Start, hold, drain, compute, abort, done, buffers
+oc_event_if       the others to oc_cmd     Counter increments and error events
+================= ======================== ================================================
+
+5 Storage
+=========
+
+Arrays over 4,096 bits sit behind the RAM wrappers ``oc_ram_1rw`` and
+``oc_ram_1r1w``, which map them to the ASAP7 fakeram and fakeregfile macros in
+synthesis. The platform's two-port macros are register files of at most
+128 x 64 bits, so the arrays that ingest updates every cycle are packed into
+64-bit rows. No array relies on its initial contents.
+
+======================= ======== ======================== ==========================================
+Array                   Owner    Size                     Stale contents excluded by
+======================= ======== ======================== ==========================================
+Terminal state          oc_term  8,192 records, two-port  Sweep after reset, ports held until done
+Terminal parameters     oc_term  8,192 records, one-port  Written at logon
+Es/N0 state             oc_mcs   8,192 records, two-port  Written at logon
+Demand table            oc_alloc 8,192 entries, one-port  Every scan rewrites every entry
+Timelines               oc_place 4,096 x 320, one-port    Row written at first burst before any read
+Plan buffers            oc_out   2 x 4,096 entries        Valid vector cleared when handed out
+Tables                  oc_cmd   2 banks in flops         Reset to zero
+======================= ======== ======================== ==========================================
+
+6 Budgets
+=========
+
+The design's own worst case for a full plan of 8,192 terminals and 4,096
+slots is estimated below, against the specification's limit of 800,000
+cycles.
+
+=================================================== ============
+Step                                                Cycles
+=================================================== ============
+Drain, bank swap and slot bases                     1,200
+Scan at two cycles per tid, list closures           16,700
+Visits at three cycles each                         111,000
+Round overhead                                      15,000
+Searches that place, six cycles each                25,000
+Searches that fail, at most six per terminal        295,000
+Total                                               464,000
+=================================================== ============
+
+At 400 MHz a cycle is 2.5 ns, and at the slow corner a 32-bit add takes about
+1.1 ns and a 16 x 16 multiply about 1.5 ns. The wide reductions of the search,
+the carrier column select, the MODCOD maximum per class, the reciprocal
+multiplies and the read-modify-write forwarding of the two ingest pipelines
+are split into pipeline stages.

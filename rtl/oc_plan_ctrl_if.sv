@@ -53,7 +53,11 @@ interface oc_plan_ctrl_if;
       output term_drained
   );
 
-  modport cmd(input hold);
+  modport cmd(
+      input hold,
+      input done,
+      input current_sf
+  );
 
   modport alloc(
       input  compute,

@@ -1,0 +1,29 @@
+// =============================================================================
+// fakeram7_128x64.sv : simulation model of the 128 x 64 one-port macro
+// =============================================================================
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] storage[128];
+
+  // Read data is only defined the cycle after a read, so any other cycle
+  // drives X to expose a user that relies on it.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      storage[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= storage[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule

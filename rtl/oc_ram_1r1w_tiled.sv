@@ -1,0 +1,158 @@
+// =============================================================================
+// oc_ram_1r1w_tiled.sv : two-port RAM built from platform register files
+// =============================================================================
+
+module oc_ram_1r1w_tiled #(
+    parameter int unsigned Depth = 8192,
+    parameter int unsigned Width = 64
+) (
+    input  logic                     clk,
+    input  logic                     re,
+    input  logic [$clog2(Depth)-1:0] raddr,
+    output logic [        Width-1:0] rdata,
+    input  logic                     we,
+    input  logic [$clog2(Depth)-1:0] waddr,
+    input  logic [        Width-1:0] wdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Macro choice
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumMacros = 2;
+
+  // Each macro counts as its bits plus 8 kbit of periphery, so that a few
+  // large macros win over many small ones of equal capacity.
+  localparam int unsigned MacroOverhead = 8192;
+
+  function automatic int unsigned macro_depth(int unsigned index);
+    case (index)
+      0:       return 128;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned index);
+    case (index)
+      0:       return 64;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_cost(int unsigned index);
+    int unsigned banks;
+    int unsigned slices;
+    banks  = (Depth + macro_depth(index) - 1) / macro_depth(index);
+    slices = (Width + macro_width(index) - 1) / macro_width(index);
+    return banks * slices * (macro_depth(index) * macro_width(index) + MacroOverhead);
+  endfunction
+
+  function automatic int unsigned cheapest_macro();
+    int unsigned best;
+    best = 0;
+    for (int unsigned index = 1; index < NumMacros; index++) begin
+      if (macro_cost(index) < macro_cost(best)) begin
+        best = index;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Macro = cheapest_macro();
+  localparam int unsigned MacroDepth = macro_depth(Macro);
+  localparam int unsigned MacroWidth = macro_width(Macro);
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Banks = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Slices = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned RowW = Slices * MacroWidth;
+
+  // ---------------------------------------------------------------------------
+  // Address split
+  // ---------------------------------------------------------------------------
+  logic [MacroAddrW-1:0]           read_addr;
+  logic [MacroAddrW-1:0]           write_addr;
+  logic [     BankW-1:0]           read_bank;
+  logic [     BankW-1:0]           write_bank;
+  logic [     BankW-1:0]           read_bank_q;
+  logic [      RowW-1:0]           row_wdata;
+  logic [     Banks-1:0][RowW-1:0] row_rdata;
+  logic                            read_q;
+  logic [     Width-1:0]           hold_q;
+
+  assign read_addr  = MacroAddrW'(raddr);
+  assign write_addr = MacroAddrW'(waddr);
+  assign row_wdata  = RowW'(wdata);
+
+  if (Banks > 1) begin : g_bank
+    assign read_bank  = raddr[AddrW-1:MacroAddrW];
+    assign write_bank = waddr[AddrW-1:MacroAddrW];
+  end else begin : g_one_bank
+    assign read_bank  = '0;
+    assign write_bank = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Macro array
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < Banks; b++) begin : g_banks
+    logic bank_re;
+    logic bank_we;
+
+    assign bank_re = re & (read_bank == BankW'(b));
+    assign bank_we = we & (write_bank == BankW'(b));
+
+    for (genvar s = 0; s < Slices; s++) begin : g_slices
+      logic [MacroWidth-1:0] slice_wdata;
+      logic [MacroWidth-1:0] slice_rdata;
+
+      assign slice_wdata = row_wdata[s*MacroWidth+:MacroWidth];
+      assign row_rdata[b][s*MacroWidth+:MacroWidth] = slice_rdata;
+
+      // The write mask is taken as active high, so every bit is written
+      if (Macro == 0) begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (bank_re),
+            .raddr_in (read_addr),
+            .rdata_out(slice_rdata),
+            .wclk     (clk),
+            .wen_in   (bank_we),
+            .waddr_in (write_addr),
+            .wdata_in (slice_wdata),
+            .wmask_in ('1)
+        );
+      end else begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (bank_re),
+            .raddr_in (read_addr),
+            .rdata_out(slice_rdata),
+            .wclk     (clk),
+            .wen_in   (bank_we),
+            .waddr_in (write_addr),
+            .wdata_in (slice_wdata),
+            .wmask_in ('1)
+        );
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read select and hold
+  // ---------------------------------------------------------------------------
+  // Keep the last word read in hold_q so that both builds hold read data
+  // until the next read.
+  always_ff @(posedge clk) begin
+    read_q <= re;
+    if (re) begin
+      read_bank_q <= read_bank;
+    end
+    if (read_q) begin
+      hold_q <= rdata;
+    end
+  end
+
+  assign rdata = read_q ? row_rdata[read_bank_q][Width-1:0] : hold_q;
+
+endmodule

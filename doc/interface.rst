@@ -632,9 +632,11 @@ Plans completed while output is stalled                Emitted in target order, 
 12 Reset
 ========
 
-The block has one clock domain, so ``rst_n`` resets all of it. While ``rst_n``
-is low every ready and valid output is low and ``irq`` is low, and no transfer
-is accepted on any port. After reset the registers hold their reset values,
+The block has one clock domain, so ``rst_n`` resets all of it. The reset is
+synchronous: from the first rising edge of ``clk`` at which ``rst_n`` is low,
+and for as long as it stays low, every ready and valid output is low and
+``irq`` is low, so no transfer is accepted on any port. Before that first edge
+the outputs are undefined. After reset the registers hold their reset values,
 the tables are zero, time is not valid, and the terminal store sweeps every
 record to absent. The AXI4-Lite port accepts transfers from the first cycle
 after reset. Commands that need the terminal store wait in the queue until the

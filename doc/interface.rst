@@ -104,7 +104,9 @@ apart, agree with each other (the second number is the first plus one) but
 not with the count, the second realigns the count to its number and unit 0.
 ``next_target`` is kept when it lies after the new ``current_sf`` and at most
 ``2 x LEAD`` superframes ahead of it, and becomes ``current_sf + LEAD``
-otherwise. Keeping it means no superframe is planned twice after a small
+otherwise. Every sync that disagrees with the count raises ``TIME_FAULT``,
+including the second sync of a realigning pair, and a sync that comes without
+a tick counts as disagreeing. Keeping it means no superframe is planned twice after a small
 correction, and the lead and late-skip rules of section 7.1 absorb the shift.
 A pending commit stays pending across a realignment.
 
@@ -337,8 +339,8 @@ for one terminal.
 
 One plan is computed at a time. A plan for target ``P = next_target`` starts
 when time is valid, no plan is being computed, a plan buffer is free, and
-``P`` is at or before ``current_sf + LEAD``. When its turn comes and ``P`` is
-before ``current_sf + min_lead``, the target is skipped instead: it is counted,
+``P`` is at or before ``current_sf + LEAD``. When these conditions hold and
+``P`` is before ``current_sf + min_lead``, the target is skipped instead: it is counted,
 SKIPPED is raised, and ``next_target`` moves on by one. At the first hub sync
 ``next_target`` becomes ``current_sf + LEAD``. A change of LEAD applies from
 the next start: a shorter lead pauses planning until time catches up, and a
@@ -564,7 +566,8 @@ For every plan emitted, the burst-list stream carries one list for each
 enabled carrier of the plan, in carrier order. A list is a header beat followed
 by one record per burst of that carrier in start order, with ``m_list_tdest``
 set to the carrier on every beat and TLAST on the last beat of the list. A
-carrier without a burst sends its header alone. The list header beat is laid
+carrier without a burst sends its header alone. The lists of a CRA-only plan
+carry only its CRA bursts, and their headers count only those. The list header beat is laid
 out as below.
 
 ===== ========== ==============================

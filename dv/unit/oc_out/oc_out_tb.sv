@@ -1,0 +1,644 @@
+// =============================================================================
+// oc_out_tb.sv : plan writer unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module oc_out_tb;
+  import oc_pkg::*;
+  import oc_out_tb_pkg::*;
+
+  localparam int unsigned Watchdog = 4_000_000;
+  localparam sf_t CurrentSf = 24'h00_1234;
+
+  typedef struct {
+    bit          dropped;
+    int unsigned records;
+    int unsigned vbdc;
+  } plan_event_t;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+  logic                clk;
+  logic                rst_n;
+  logic [   PlanW-1:0] m_plan_tdata;
+  logic                m_plan_tvalid;
+  logic                m_plan_tready;
+  logic                m_plan_tlast;
+  logic [   ListW-1:0] m_list_tdata;
+  logic [CarrierW-1:0] m_list_tdest;
+  logic                m_list_tvalid;
+  logic                m_list_tready;
+  logic                m_list_tlast;
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  oc_planwr_if planwr ();
+  oc_plan_ctrl_if plan ();
+  oc_event_if events ();
+
+  oc_out dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_plan_tdata (m_plan_tdata),
+      .m_plan_tvalid(m_plan_tvalid),
+      .m_plan_tready(m_plan_tready),
+      .m_plan_tlast (m_plan_tlast),
+      .m_list_tdata (m_list_tdata),
+      .m_list_tdest (m_list_tdest),
+      .m_list_tvalid(m_list_tvalid),
+      .m_list_tready(m_list_tready),
+      .m_list_tlast (m_list_tlast),
+      .planwr       (planwr.out),
+      .plan         (plan.out),
+      .events       (events.out)
+  );
+
+  // ===========================================================================
+  // Stream sinks
+  // ===========================================================================
+  int unsigned plan_ready_percent;
+  int unsigned list_ready_percent;
+  bit          plan_stall;
+  bit          list_stall;
+
+  always @(posedge clk) begin
+    m_plan_tready <= !plan_stall && ($urandom_range(99) < plan_ready_percent);
+    m_list_tready <= !list_stall && ($urandom_range(99) < list_ready_percent);
+  end
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+  plan_beat_t                 plan_expected   [       $];
+  list_beat_t                 list_expected   [       $];
+  plan_event_t                event_expected  [       $];
+  int unsigned                plan_left       [int unsigned];
+  int unsigned                list_left       [int unsigned];
+  int unsigned                bank_plan       [NumBanks];
+  int unsigned                plan_owner      [       $];
+  int unsigned                list_owner      [       $];
+  logic        [NumBanks-1:0] free_seen;
+
+  int unsigned                cycle;
+  int unsigned                errors;
+  int unsigned                plan_beats;
+  int unsigned                list_beats;
+  int unsigned                plans_emitted;
+  int unsigned                plans_dropped;
+  int unsigned                plan_last_cycle;
+  int unsigned                list_last_cycle;
+
+  task automatic fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      // Plan stream
+      if (m_plan_tvalid && m_plan_tready) begin
+        plan_beats++;
+        plan_last_cycle = cycle;
+        if (plan_expected.size() == 0) begin
+          fail("unexpected plan beat");
+        end else begin
+          plan_beat_t  expected;
+          int unsigned owner;
+          expected = plan_expected.pop_front();
+          owner = plan_owner.pop_front();
+          if ((m_plan_tdata !== expected.data) || (m_plan_tlast !== expected.last)) begin
+            fail($sformatf(
+                 "plan beat %h last %0b, expected %h last %0b",
+                 m_plan_tdata,
+                 m_plan_tlast,
+                 expected.data,
+                 expected.last
+                 ));
+          end
+          plan_left[owner]--;
+        end
+      end
+
+      // Burst-list stream
+      if (m_list_tvalid && m_list_tready) begin
+        list_beats++;
+        list_last_cycle = cycle;
+        if (list_expected.size() == 0) begin
+          fail("unexpected list beat");
+        end else begin
+          list_beat_t  expected;
+          int unsigned owner;
+          expected = list_expected.pop_front();
+          owner = list_owner.pop_front();
+          if ((m_list_tdata !== expected.data) || (m_list_tdest !== expected.dest) ||
+              (m_list_tlast !== expected.last)) begin
+            fail($sformatf(
+                 "list beat %h dest %0d last %0b, expected %h dest %0d last %0b",
+                 m_list_tdata,
+                 m_list_tdest,
+                 m_list_tlast,
+                 expected.data,
+                 expected.dest,
+                 expected.last
+                 ));
+          end
+          list_left[owner]--;
+        end
+      end
+
+      // Events
+      if (events.plan_emitted || events.plan_dropped) begin
+        if (event_expected.size() == 0) begin
+          fail("unexpected plan event");
+        end else begin
+          plan_event_t expected;
+          expected = event_expected.pop_front();
+          if (expected.dropped) begin
+            plans_dropped++;
+            if (!events.plan_dropped || !events.vbdc_dropped ||
+                (events.vbdc_bytes != expected.vbdc)) begin
+              fail($sformatf(
+                   "drop event wrong, bytes %0d expected %0d", events.vbdc_bytes, expected.vbdc));
+            end
+          end else begin
+            plans_emitted++;
+            if (!events.plan_emitted || !events.vbdc_granted ||
+                (events.plan_records != expected.records) ||
+                (events.vbdc_bytes != expected.vbdc)) begin
+              fail($sformatf(
+                   "emit event wrong, records %0d bytes %0d, expected %0d and %0d",
+                   events.plan_records,
+                   events.vbdc_bytes,
+                   expected.records,
+                   expected.vbdc
+                   ));
+            end
+          end
+        end
+      end
+
+      // A bank is released only when at most the last beat of each stream is
+      // still in its output register
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (plan.bank_free[bank] && !free_seen[bank]) begin
+          if ((plan_left[bank_plan[bank]] > 1) || (list_left[bank_plan[bank]] > 1)) begin
+            fail($sformatf(
+                 "bank %0d released with %0d plan and %0d list beats left",
+                 bank,
+                 plan_left[bank_plan[bank]],
+                 list_left[bank_plan[bank]]
+                 ));
+          end
+        end
+      end
+      free_seen = plan.bank_free;
+    end else begin
+      free_seen = '1;
+    end
+  end
+
+  // ===========================================================================
+  // Plan source
+  // ===========================================================================
+  // The tests queue plan images, and one driver hands them to the unit as the
+  // sequencer and the placer do.
+  plan_image   pending     [$];
+  bit          driving;
+  logic        next_bank;
+  int unsigned plan_serial;
+  int unsigned plan_count;
+  int unsigned ready_cycle;
+
+  // Superframe of the next emitted plan, so that every plan has its own
+  function automatic sf_t next_sf();
+    plan_serial++;
+    return CurrentSf + sf_t'(plan_serial);
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic plan_image new_plan(sf_t sf, bit cra_only, int unsigned write_gap);
+    plan_image image;
+    image           = new();
+    image.sf        = sf;
+    image.epoch     = epoch_t'($urandom);
+    image.cra_only  = cra_only;
+    image.write_gap = write_gap;
+    image.serial    = plan_count;
+    plan_count++;
+    return image;
+  endfunction
+
+  task automatic expect_plan(plan_image image, logic bank);
+    plan_event_t plan_event;
+    plan_beat_t  plan_beats [$];
+    list_beat_t  list_beats [$];
+    plan_event.dropped = sf_at_or_after(plan.current_sf, image.sf);
+    plan_event.records = image.records();
+    plan_event.vbdc    = image.vbdc_bytes();
+    event_expected.push_back(plan_event);
+    bank_plan[bank] = image.serial;
+    plan_left[image.serial] = 0;
+    list_left[image.serial] = 0;
+    if (!plan_event.dropped) begin
+      image.plan_beats(plan_beats);
+      image.list_beats(list_beats);
+      foreach (plan_beats[index]) begin
+        plan_expected.push_back(plan_beats[index]);
+        plan_owner.push_back(image.serial);
+      end
+      foreach (list_beats[index]) begin
+        list_expected.push_back(list_beats[index]);
+        list_owner.push_back(image.serial);
+      end
+      plan_left[image.serial] = plan_beats.size();
+      list_left[image.serial] = list_beats.size();
+    end
+  endtask
+
+  initial begin
+    driving = 1'b0;
+    forever begin
+      plan_image   image;
+      logic        bank;
+      int unsigned order [$];
+
+      while ((pending.size() == 0) || !rst_n) begin
+        @(posedge clk);
+      end
+      driving = 1'b1;
+      image   = pending.pop_front();
+
+      // Bank handoff, preferring the bank not used last
+      while (!(|plan.bank_free)) begin
+        @(posedge clk);
+      end
+      bank = plan.bank_free[next_bank] ? next_bank : !next_bank;
+      next_bank = !bank;
+      plan.start <= 1'b1;
+      plan.bank  <= bank;
+      @(posedge clk);
+      plan.start <= 1'b0;
+      wait_cycles($urandom_range(8, 1));
+
+      // Metadata
+      planwr.begin_plan     <= 1'b1;
+      planwr.bank           <= bank;
+      planwr.sf             <= image.sf;
+      planwr.epoch          <= image.epoch;
+      planwr.carrier_enable <= image.enabled;
+      for (int carrier = 0; carrier < NumCarriers; carrier++) begin
+        planwr.carrier_class[carrier] <= image.classes[carrier];
+      end
+      @(posedge clk);
+      planwr.begin_plan <= 1'b0;
+      planwr.bank       <= 1'bx;
+      planwr.sf         <= 'x;
+      planwr.epoch      <= 'x;
+
+      // Entries in a random order
+      order.delete();
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (image.used[slot]) begin
+          order.push_back(slot);
+        end
+      end
+      order.shuffle();
+      foreach (order[index]) begin
+        int unsigned gap;
+        planwr.wr_valid <= 1'b1;
+        planwr.wr_slot  <= slot_t'(order[index]);
+        planwr.wr_entry <= image.entry[order[index]];
+        @(posedge clk);
+        gap = $urandom_range(image.write_gap);
+        if (gap > 0) begin
+          planwr.wr_valid <= 1'b0;
+          planwr.wr_slot  <= 'x;
+          planwr.wr_entry <= 'x;
+          wait_cycles(gap);
+        end
+      end
+      planwr.wr_valid <= 1'b0;
+      planwr.wr_slot  <= 'x;
+      planwr.wr_entry <= 'x;
+
+      // Complete
+      wait_cycles($urandom_range(4, 1));
+      expect_plan(image, bank);
+      plan.ready          <= 1'b1;
+      plan.ready_bank     <= bank;
+      plan.ready_cra_only <= image.cra_only;
+      @(posedge clk);
+      plan.ready          <= 1'b0;
+      plan.ready_bank     <= 1'bx;
+      plan.ready_cra_only <= 1'bx;
+      ready_cycle = cycle;
+      driving = 1'b0;
+    end
+  end
+
+  task automatic wait_issued();
+    while ((pending.size() != 0) || driving) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_drained(int unsigned limit = 400000);
+    int unsigned guard;
+    wait_issued();
+    guard = 0;
+    while (((plan_expected.size() != 0) || (list_expected.size() != 0) ||
+            (event_expected.size() != 0) || (plan.bank_free != '1)) && (guard < limit)) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= limit) begin
+      fail($sformatf(
+           "streams not drained, %0d plan and %0d list beats left",
+           plan_expected.size(),
+           list_expected.size()
+           ));
+    end
+  endtask
+
+  task automatic set_sinks(int unsigned plan_percent, int unsigned list_percent);
+    plan_ready_percent = plan_percent;
+    list_ready_percent = list_percent;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic report(string what, int unsigned value);
+    $display("  %s: %0d", what, value);
+  endtask
+
+  task automatic test_basic();
+    int unsigned densities[5] = '{0, 10, 50, 300, 1000};
+    $display("basic plans at full speed");
+    set_sinks(100, 100);
+    foreach (densities[index]) begin
+      plan_image image;
+      image = new_plan(next_sf(), 1'b0, 0);
+      image.random_carriers(60, 5);
+      image.fill(densities[index], 40);
+      pending.push_back(image);
+      image = new_plan(next_sf(), 1'b1, 2);
+      image.random_carriers(60, 5);
+      image.fill(densities[index], 40);
+      pending.push_back(image);
+    end
+    wait_drained();
+    report("plans emitted", plans_emitted);
+  endtask
+
+  task automatic test_edges();
+    plan_image image;
+    $display("edge plans");
+    set_sinks(100, 100);
+
+    // No carrier at all
+    image = new_plan(next_sf(), 1'b0, 0);
+    image.class0_carriers(0);
+    image.fill(0, 0);
+    pending.push_back(image);
+
+    // Every slot of the largest plan, written back to back
+    image = new_plan(next_sf(), 1'b0, 0);
+    image.largest_carriers();
+    image.fill(1000, 50);
+    pending.push_back(image);
+    image = new_plan(next_sf(), 1'b1, 0);
+    image.largest_carriers();
+    image.fill(1000, 50);
+    pending.push_back(image);
+
+    // CRA-only plan without a CRA burst
+    image = new_plan(next_sf(), 1'b1, 0);
+    image.random_carriers(80, 5);
+    image.fill(200, 0);
+    pending.push_back(image);
+    wait_drained();
+    report("plans emitted", plans_emitted);
+  endtask
+
+  task automatic test_drop();
+    int unsigned dropped;
+    $display("late plans dropped at emission");
+    dropped = plans_dropped;
+    set_sinks(100, 100);
+    for (int index = 0; index < 8; index++) begin
+      plan_image image;
+      sf_t sf;
+      case (index % 4)
+        0: sf = CurrentSf;
+        1: sf = CurrentSf - 1;
+        2: sf = next_sf();
+        default: sf = CurrentSf - 24'h40_0000;
+      endcase
+      image = new_plan(sf, index >= 4, 0);
+      image.random_carriers(70, 5);
+      image.fill($urandom_range(600), 30);
+      pending.push_back(image);
+    end
+    wait_drained();
+    report("plans dropped", plans_dropped - dropped);
+    if (plans_dropped - dropped != 6) begin
+      fail("expected 6 dropped plans");
+    end
+  endtask
+
+  task automatic test_throughput();
+    plan_image   image;
+    int unsigned records;
+    $display("throughput with one stream stalled");
+    wait_drained();
+    image = new_plan(next_sf(), 1'b0, 0);
+    image.class0_carriers(12);
+    image.fill(500, 50);
+    records = image.records();
+    report("records", records);
+
+    // Plan stream alone
+    set_sinks(100, 100);
+    list_stall = 1'b1;
+    pending.push_back(image);
+    wait_issued();
+    while (plan_expected.size() != 0) begin
+      @(posedge clk);
+    end
+    report("plan stream cycles, list stalled", plan_last_cycle - ready_cycle);
+    if (plan_last_cycle - ready_cycle > records + records / 16 + 16) begin
+      fail("plan stream slower than one beat per cycle");
+    end
+
+    // Burst lists alone
+    plan_stall  = 1'b1;
+    list_stall  = 1'b0;
+    ready_cycle = cycle;
+    while (list_expected.size() != 0) begin
+      @(posedge clk);
+    end
+    report("list stream cycles, plan stalled", list_last_cycle - ready_cycle);
+    if (list_last_cycle - ready_cycle > records + 12 + records / 16 + 16) begin
+      fail("list stream slower than one beat per cycle");
+    end
+    plan_stall = 1'b0;
+    wait_drained();
+
+    // Both streams
+    image.sf = next_sf();
+    pending.push_back(image);
+    wait_drained();
+    report("both streams cycles",
+           ((plan_last_cycle > list_last_cycle) ? plan_last_cycle : list_last_cycle) - ready_cycle);
+  endtask
+
+  task automatic test_backpressure(int unsigned plans);
+    $display("random backpressure over %0d plans", plans);
+    for (int index = 0; index < plans; index++) begin
+      plan_image image;
+      case ($urandom_range(
+          5
+      ))
+        0: set_sinks(100, 100);
+        1: set_sinks($urandom_range(100, 5), $urandom_range(100, 5));
+        2: set_sinks(100, $urandom_range(20, 1));
+        3: set_sinks($urandom_range(20, 1), 100);
+        default: set_sinks($urandom_range(100, 30), $urandom_range(100, 30));
+      endcase
+      image = new_plan(next_sf(), $urandom_range(3) == 0, $urandom_range(3));
+      image.random_carriers($urandom_range(100, 5), 5);
+      image.fill($urandom_range(1000), $urandom_range(100));
+      pending.push_back(image);
+
+      // Long stall of one stream while the other runs
+      if ($urandom_range(3) == 0) begin
+        if ($urandom_range(1) == 0) begin
+          plan_stall = 1'b1;
+        end else begin
+          list_stall = 1'b1;
+        end
+        wait_cycles($urandom_range(12000, 2000));
+        plan_stall = 1'b0;
+        list_stall = 1'b0;
+      end
+      wait_issued();
+    end
+    set_sinks(100, 100);
+    wait_drained();
+    report("plans emitted", plans_emitted);
+    report("plan beats", plan_beats);
+    report("list beats", list_beats);
+  endtask
+
+  task automatic test_reset();
+    plan_image image;
+    $display("reset during emission");
+    set_sinks(50, 30);
+    image = new_plan(next_sf(), 1'b0, 0);
+    image.random_carriers(90, 2);
+    image.fill(700, 50);
+    pending.push_back(image);
+    wait_issued();
+    wait_cycles(300);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    if (m_plan_tvalid || m_list_tvalid || (plan.bank_free != '1)) begin
+      fail("streams or banks busy in reset");
+    end
+    plan_expected.delete();
+    list_expected.delete();
+    plan_owner.delete();
+    list_owner.delete();
+    event_expected.delete();
+    plan_left.delete();
+    list_left.delete();
+    bank_plan = '{0, 0};
+    rst_n <= 1'b1;
+    set_sinks(100, 100);
+    image = new_plan(next_sf(), 1'b0, 0);
+    image.random_carriers(60, 5);
+    image.fill(300, 50);
+    pending.push_back(image);
+    wait_drained();
+    report("plans emitted", plans_emitted);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "all";
+    end
+    errors = 0;
+    cycle = 0;
+    plan_beats = 0;
+    list_beats = 0;
+    plans_emitted = 0;
+    plans_dropped = 0;
+    plan_left.delete();
+    list_left.delete();
+    bank_plan   = '{0, 0};
+    plan_stall  = 1'b0;
+    list_stall  = 1'b0;
+    next_bank   = 1'b0;
+    plan_serial = 0;
+    plan_count  = 0;
+    ready_cycle = 0;
+    set_sinks(100, 100);
+    plan.start = 1'b0;
+    plan.bank = 1'b0;
+    plan.current_sf = CurrentSf;
+    plan.ready = 1'b0;
+    plan.ready_bank = 1'b0;
+    plan.ready_cra_only = 1'b0;
+    planwr.begin_plan = 1'b0;
+    planwr.wr_valid = 1'b0;
+
+    rst_n = 1'b0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(5);
+
+    test_basic();
+    if ((test == "all") || (test == "edges")) begin
+      test_edges();
+      test_drop();
+    end
+    if ((test == "all") || (test == "throughput")) begin
+      test_throughput();
+    end
+    if ((test == "all") || (test == "backpressure")) begin
+      test_backpressure(24);
+    end
+    if ((test == "all") || (test == "reset")) begin
+      test_reset();
+    end
+
+    wait_drained();
+    $display("plans emitted %0d, dropped %0d, plan beats %0d, list beats %0d", plans_emitted,
+             plans_dropped, plan_beats, list_beats);
+    if (errors == 0) begin
+      $display("oc_out_tb: PASS");
+    end else begin
+      $display("oc_out_tb: FAIL, %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $error("watchdog expired");
+    $finish;
+  end
+
+endmodule

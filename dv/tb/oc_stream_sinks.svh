@@ -1,0 +1,284 @@
+// =============================================================================
+// oc_stream_sinks.svh : encapsulator and demodulator models
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Ready pattern with long stalls
+// -----------------------------------------------------------------------------
+class oc_ready_source;
+  int unsigned     ready_percent   = 70;
+  int unsigned     stall_ppm       = 0;
+  int unsigned     stall_max       = 1000;
+  int unsigned     stall_left;
+  longint unsigned stalls;
+  longint unsigned stalled_cycles;
+
+  function bit next();
+    if (stall_left > 0) begin
+      stall_left--;
+      stalled_cycles++;
+      return 1'b0;
+    end
+    if (stall_ppm > 0 && ($urandom % 1_000_000) < stall_ppm) begin
+      stall_left = urand_range(stall_max / 4, stall_max);
+      stalls++;
+      return 1'b0;
+    end
+    return chance(ready_percent);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Encapsulator: plan stream
+// -----------------------------------------------------------------------------
+class oc_plan_sink;
+
+  virtual oc_plan_tb_if             vif;
+  oc_ready_source                   ready;
+  oc_scoreboard                     scoreboard;
+  oc_hub_driver                     hub;
+  oc_plan_txn                       current;
+  int unsigned                      beats;
+  int unsigned                      plans;
+  int unsigned                      cut_by_reset;
+
+  logic                             last_valid;
+  logic                             last_ready;
+  logic                             last_end;
+  logic                 [PlanW-1:0] last_data;
+
+  function new(virtual oc_plan_tb_if vif, oc_scoreboard scoreboard);
+    this.vif        = vif;
+    this.scoreboard = scoreboard;
+    ready           = new();
+  endfunction
+
+  function void idle();
+    vif.tready = 1'b0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        if (current != null) cut_by_reset++;
+        current    = null;
+        last_valid = 1'b0;
+      end else begin
+        check_stable();
+        if (vif.tvalid && vif.tready) take(vif.tdata, vif.tlast);
+      end
+      vif.tready <= ready.next();
+    end
+  endtask
+
+  function void check_stable();
+    if ($isunknown(vif.tvalid)) tb_error("plan", "tvalid unknown");
+    if (last_valid && !last_ready) begin
+      if (!vif.tvalid) tb_error("plan", "tvalid dropped before the transfer");
+      else if (vif.tdata !== last_data || vif.tlast !== last_end)
+        tb_error("plan", "beat changed while waiting for tready");
+    end
+    last_valid = vif.tvalid;
+    last_ready = vif.tready;
+    last_data  = vif.tdata;
+    last_end   = vif.tlast;
+  endfunction
+
+  function void take(logic [PlanW-1:0] data, logic last);
+    plan_header_t header;
+    plan_record_t record;
+    entry_t       entry;
+
+    beats++;
+    if ($isunknown(data)) tb_error("plan", $sformatf("unknown bits in beat %032h", data));
+    header = plan_header_t'(data);
+    record = plan_record_t'(data);
+
+    case (data[PlanW-1-:4])
+      KindHeader: begin
+        if (current != null) tb_error("plan", $sformatf("header inside plan sf %06h", current.sf));
+        if (header.reserved0 != 0 || header.reserved1 != 0 || header.reserved2 != 0)
+          tb_error("plan", $sformatf("reserved header bits set: %032h", data));
+        current             = new();
+        current.sf          = header.sf;
+        current.epoch       = header.epoch;
+        current.cra_only    = header.cra_only;
+        current.records     = header.records;
+        current.enabled     = header.enabled;
+        current.first_cycle = tb_cycle;
+
+        // A plan whose superframe has begun must have been dropped. The hub
+        // count runs one cycle ahead of the block's, so equality is let pass.
+        if (hub != null && hub.running && sf_after_or_at(hub.current_sf, header.sf + 1'b1))
+          tb_error("plan", $sformatf(
+                   "plan sf %06h emitted in superframe %06h", header.sf, hub.current_sf));
+      end
+      KindRecord: begin
+        if (current == null) begin
+          tb_error("plan", "record outside a plan");
+          return;
+        end
+        if (record.reserved0 != 0 || record.reserved1 != 0 || record.reserved2 != 0 ||
+            record.reserved3 != 0 || record.reserved4 != 0 || record.reserved5 != 0 ||
+            record.reserved6 != 0 || record.reserved7 != 0)
+          tb_error("plan", $sformatf("reserved record bits set: %032h", data));
+        if (record.sf != current.sf || record.epoch != current.epoch)
+          tb_error("plan", $sformatf(
+                   "record sf %06h epoch %0d in plan sf %06h epoch %0d",
+                   record.sf,
+                   record.epoch,
+                   current.sf,
+                   current.epoch
+                   ));
+        entry.tid         = record.tid;
+        entry.carrier     = record.carrier;
+        entry.start       = record.start;
+        entry.burst_class = record.burst_class;
+        entry.modcod      = record.modcod;
+        entry.category    = record.category;
+        entry.vbdc_bytes  = record.vbdc_bytes;
+        current.entries.push_back(entry);
+      end
+      default: begin
+        tb_error("plan", $sformatf("beat of unknown kind: %032h", data));
+        return;
+      end
+    endcase
+
+    if (current == null) return;
+    if (last) begin
+      if (current.entries.size() != current.records)
+        tb_error("plan", $sformatf(
+                 "sf %06h: tlast after %0d records, header says %0d",
+                 current.sf,
+                 current.entries.size(),
+                 current.records
+                 ));
+      current.last_cycle = tb_cycle;
+      plans++;
+      scoreboard.add_plan(current);
+      current = null;
+    end else if (current.entries.size() >= current.records) begin
+      tb_error("plan", $sformatf(
+               "sf %06h: no tlast after %0d records", current.sf, current.entries.size()));
+    end
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
+// Demodulators: burst-list stream
+// -----------------------------------------------------------------------------
+class oc_list_sink;
+
+  virtual oc_list_tb_if                vif;
+  oc_ready_source                      ready;
+  oc_scoreboard                        scoreboard;
+  oc_list_txn                          current;
+  int unsigned                         beats;
+  int unsigned                         lists;
+
+  logic                                last_valid;
+  logic                                last_ready;
+  logic                                last_end;
+  logic                 [CarrierW-1:0] last_dest;
+  logic                 [   ListW-1:0] last_data;
+
+  function new(virtual oc_list_tb_if vif, oc_scoreboard scoreboard);
+    this.vif        = vif;
+    this.scoreboard = scoreboard;
+    ready           = new();
+  endfunction
+
+  function void idle();
+    vif.tready = 1'b0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        current    = null;
+        last_valid = 1'b0;
+      end else begin
+        check_stable();
+        if (vif.tvalid && vif.tready) take(vif.tdata, vif.tdest, vif.tlast);
+      end
+      vif.tready <= ready.next();
+    end
+  endtask
+
+  function void check_stable();
+    if ($isunknown(vif.tvalid)) tb_error("list", "tvalid unknown");
+    if (last_valid && !last_ready) begin
+      if (!vif.tvalid) tb_error("list", "tvalid dropped before the transfer");
+      else if (vif.tdata !== last_data || vif.tlast !== last_end || vif.tdest !== last_dest)
+        tb_error("list", "beat changed while waiting for tready");
+    end
+    last_valid = vif.tvalid;
+    last_ready = vif.tready;
+    last_data  = vif.tdata;
+    last_end   = vif.tlast;
+    last_dest  = vif.tdest;
+  endfunction
+
+  function void take(logic [ListW-1:0] data, logic [CarrierW-1:0] dest, logic last);
+    list_header_t header;
+    list_record_t record;
+    list_entry_t  entry;
+
+    beats++;
+    if ($isunknown({data, dest})) tb_error("list", $sformatf("unknown bits in beat %016h", data));
+    header = list_header_t'(data);
+    record = list_record_t'(data);
+
+    case (data[ListW-1-:4])
+      KindHeader: begin
+        if (current != null)
+          tb_error("list", $sformatf("header inside list of carrier %0d", current.carrier));
+        if (header.reserved0 != 0 || header.reserved1 != 0 || header.reserved2 != 0)
+          tb_error("list", $sformatf("reserved header bits set: %016h", data));
+        current               = new();
+        current.sf            = header.sf;
+        current.epoch         = header.epoch;
+        current.carrier       = dest;
+        current.carrier_class = header.carrier_class;
+        current.records       = header.records;
+      end
+      KindRecord: begin
+        if (current == null) begin
+          tb_error("list", "record outside a list");
+          return;
+        end
+        if (record.reserved0 != 0 || record.reserved1 != 0 || record.reserved2 != 0 ||
+            record.reserved3 != 0)
+          tb_error("list", $sformatf("reserved record bits set: %016h", data));
+        entry.tid      = record.tid;
+        entry.start    = record.start;
+        entry.modcod   = record.modcod;
+        entry.category = record.category;
+        current.entries.push_back(entry);
+      end
+      default: begin
+        tb_error("list", $sformatf("beat of unknown kind: %016h", data));
+        return;
+      end
+    endcase
+
+    if (current == null) return;
+    if (dest != current.carrier)
+      tb_error("list", $sformatf("tdest %0d inside list of carrier %0d", dest, current.carrier));
+    if (last) begin
+      if (current.entries.size() != current.records)
+        tb_error("list", $sformatf(
+                 "%s: tlast after %0d records", current.header_string(), current.entries.size()));
+      lists++;
+      scoreboard.add_list(current);
+      current = null;
+    end else if (current.entries.size() >= current.records) begin
+      tb_error("list", $sformatf("%s: no tlast after the last record", current.header_string()));
+    end
+  endfunction
+
+endclass

@@ -22,3 +22,39 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 # Arguments: top, sources, macro models (read as trusted, not judged).
 elab_lint = gatesyn lint --top $(1) --rules chip --no-latches \
             $(addprefix --ours ,$(3)) $(2)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+SYNTH_THREADS ?= $(shell nproc)
+
+# Synthesize one top with its units kept as modules. Arguments: top, file list,
+# constraints, output folder, Liberty files, LEF files, kept units, defines,
+# parameters, reset inputs. The netlist is <folder>/<top>.v, with reports and
+# summary.txt beside it.
+synth_run = gatesyn tools/synth.tcl top $(1) list $(2) sdc $(3) out $(4) \
+            threads $(SYNTH_THREADS) \
+            $(foreach file,$(5),lib $(file)) $(foreach file,$(6),lef $(file)) \
+            $(foreach name,$(7),keep $(name)) $(foreach name,$(8),define $(name)) \
+            $(foreach name,$(9),param $(name)) $(foreach name,$(10),reset $(name)) \
+            > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
+
+# Refuse a run whose netlist is empty or holds a latch, or in which the clock
+# was out of reach (FLOW-042). Such a run is built for a slower clock than the
+# constraints give, so its slack figures do not hold. Arguments: output folder,
+# top.
+synth_check = log=$(1)/synth.log; netlist=$(1)/$(2).v; status=0; \
+  if ! grep -q '\[FLOW-040\]' $$log; then \
+    echo "synth: FAILED, no timing result in $$log"; status=1; fi; \
+  if grep -q '\[FLOW-042\]' $$log; then \
+    echo "synth: FAILED, the clock was out of reach and was relaxed"; \
+    grep -E '\[FLOW-04[026]\]' $$log; status=1; fi; \
+  if grep -q -E '\[SV-22[67]\]' $$log; then \
+    echo "synth: FAILED, latch inferred"; \
+    grep -E '\[SV-22[67]\]' $$log; status=1; fi; \
+  if [ -f $$netlist ] && grep -q -E '^ *(DHL|DLL)x[0-9]+_ASAP7' $$netlist; then \
+    echo "synth: FAILED, latch cells in $$netlist"; status=1; fi; \
+  if [ ! -s $$netlist ] || ! grep -q -E '^ *DFF[A-Za-z0-9]*_ASAP7' $$netlist; then \
+    echo "synth: FAILED, netlist $$netlist is empty or holds no register"; \
+    status=1; fi; \
+  exit $$status

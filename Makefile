@@ -1,0 +1,138 @@
+# =============================================================================
+# Makefile : lint, elaboration and regression
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD ?= build/make
+TB_TOP ?= tb_top
+TB_LIST := dv/tb/tb.f
+TEST_LIST := dv/tests/list.txt
+BUILD_LOG := $(BUILD)/log
+
+$(shell mkdir -p $(BUILD_LOG))
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+read_list = $(shell sed -e 's/\#.*//' $(1))
+
+RTL_LIST ?= rtl/oc_top.f
+RTL := $(call read_list,$(RTL_LIST))
+MODELS := $(call read_list,dv/macros.f)
+CHECKERS := $(call read_list,dv/checkers.f)
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module oc_top lint/verilator.vlt
+SLANG_LINT := slang --top oc_top --error-limit=50
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+.PHONY: all lint elab test clean
+
+all: lint elab test
+
+lint:
+	$(VERILATOR_LINT) $(RTL)
+	$(VERILATOR_LINT) -DOC_MACROS $(MODELS) $(RTL)
+	$(SLANG_LINT) $(RTL)
+	$(SLANG_LINT) -DOC_MACROS $(MODELS) $(RTL)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	$(call elab_lint,oc_top,$(RTL),$(MODELS)) > $(BUILD_LOG)/elab.log 2>&1 \
+	  || { cat $(BUILD_LOG)/elab.log; exit 1; }
+	$(call elab_lint,oc_top,-DOC_MACROS $(RTL),$(MODELS)) > $(BUILD_LOG)/elab_macros.log 2>&1 \
+	  || { cat $(BUILD_LOG)/elab_macros.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Regression
+# -----------------------------------------------------------------------------
+# Each line of the test list holds a name, a simulator (sim or verilator), a
+# seed and further words: +plusargs for the run, -D and -G for the build, and
+# --random-init to start the design from random values, which Verilator always
+# does. The test name reaches the testbench as +TEST=NAME.
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint \
+                   -Wno-style --x-assign unique --x-initial unique \
+                   --top-module $(TB_TOP) -j 2
+
+$(BUILD)/sim.f: $(RTL_LIST) dv/macros.f dv/checkers.f $(wildcard $(TB_LIST))
+	@mkdir -p $(@D)
+	@printf '%s\n' $(RTL) $(MODELS) $(CHECKERS) "-f $(TB_LIST)" > $@
+
+test: $(BUILD)/sim.f
+	@pass=0; fail=0; built=" "; list=$(TEST_LIST); \
+	[ -f $$list ] || { echo "test: no $$list"; list=/dev/null; }; \
+	while read -r name simulator seed words; do \
+	  case "$$name" in ""|\#*) continue ;; esac; \
+	  plusargs=""; options=""; random_init=0; status=0; \
+	  log=$(BUILD_LOG)/test_$${name}_$${simulator}_$$seed.log; \
+	  for word in $$words; do \
+	    case "$$word" in \
+	      +*) plusargs="$$plusargs $$word" ;; \
+	      -D*|-G*) options="$$options $$word" ;; \
+	      --random-init) random_init=1 ;; \
+	      *) echo "unknown word $$word" > $$log; status=1 ;; \
+	    esac; \
+	  done; \
+	  if [ $$status -ne 0 ]; then true; \
+	  elif [ "$$simulator" = sim ] || [ "$$simulator" = $(SIM_NAME) ]; then \
+	    [ $$random_init -eq 0 ] || options="$$options $(call sim_random_init,$$seed,oc_top)"; \
+	    $(call sim_run,$(BUILD)/sim.f,$(TB_TOP),$$seed,$$options +TEST=$$name $$plusargs) \
+	      < /dev/null > $$log 2>&1 || status=1; \
+	  elif [ "$$simulator" = verilator ]; then \
+	    dir=$(BUILD)/verilator/$$(echo "$$options" | cksum | cut -d' ' -f1); \
+	    case "$$built" in *" $$dir "*) ;; \
+	      *) built="$$built$$dir "; rm -rf $$dir; mkdir -p $(BUILD)/verilator; \
+	         $(VERILATOR_BUILD) -f $(BUILD)/sim.f $$options -Mdir $$dir \
+	           < /dev/null > $$dir.log 2>&1 || echo "see $$dir.log" ;; \
+	    esac; \
+	    if [ -x $$dir/V$(TB_TOP) ]; then \
+	      $$dir/V$(TB_TOP) +TEST=$$name +verilator+seed+$$seed \
+	        +verilator+rand+reset+2 $$plusargs < /dev/null > $$log 2>&1 || status=1; \
+	    else echo "build failed, see $$dir.log" > $$log; status=1; fi; \
+	  else echo "unknown simulator $$simulator" > $$log; status=1; fi; \
+	  if [ $$status -eq 0 ]; then pass=$$((pass + 1)); echo "PASS $$name $$simulator $$seed"; \
+	  else fail=$$((fail + 1)); echo "FAIL $$name $$simulator $$seed ($$log)"; fi; \
+	done < $$list; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# ASAP7 slow corner with RVT cells. The macro libraries come last because they
+# are in nanoseconds and the first library sets the time unit.
+SYNTH_BUILD := build/synth
+SYNTH_SDC := syn/constraints.sdc
+SYNTH_UNITS := oc_cmd oc_term oc_mcs oc_alloc oc_place oc_seq oc_out
+SYNTH_DEFINES := OC_MACROS
+SYNTH_PARAMS := Terminals=8192
+SYNTH_MACROS := $(basename $(notdir $(MODELS)))
+
+ASAP7 := $(FLOW_HOME)/platforms/asap7
+ASAP7_CELLS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+               SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_LIBS := $(ASAP7_CELLS:%=$(ASAP7)/lib/NLDM/asap7sc7p5t_%) \
+              $(SYNTH_MACROS:%=$(ASAP7)/lib/NLDM/%.lib)
+SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef \
+              $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+              $(SYNTH_MACROS:%=$(ASAP7)/lef/%.lef)
+
+.PHONY: synth
+
+synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_BUILD)
+	@start=$$(date +%s); \
+	$(call synth_run,oc_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_BUILD),$(SYNTH_LIBS),\
+	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS),rst_n); \
+	echo "synthesis took $$(( $$(date +%s) - start )) s"
+	@cat $(SYNTH_BUILD)/summary.txt
+	@$(call synth_check,$(SYNTH_BUILD),oc_top)

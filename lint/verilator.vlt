@@ -1,0 +1,32 @@
+// =============================================================================
+// lint/verilator.vlt : lint waivers
+// =============================================================================
+
+`verilator_config
+
+// -----------------------------------------------------------------------------
+// Shared definitions
+// -----------------------------------------------------------------------------
+// The package holds the whole register map and record layout, and not every
+// constant has a user in the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/oc_pkg.sv"
+
+// The plan abort is part of the fixed interface and only clashes with a C++
+// library name in the generated model.
+lint_off -rule SYMRSVDWORD -file "*oc_plan_ctrl_if.sv" -match "*'abort'*"
+
+// -----------------------------------------------------------------------------
+// Fields for the later allocation passes
+// -----------------------------------------------------------------------------
+// The group tables, FCA_MAX (cfg[31:24]) and the demand payloads feed the
+// RBDC, VBDC and FCA passes, which this build does not contain.
+lint_off -rule UNUSEDSIGNAL -file "*oc_tables_if.sv" -match "*'group_*"
+lint_off -rule UNUSEDSIGNAL -file "*oc_tables_if.sv" -match "*'cfg'?31:24?*"
+
+// The allocator takes the tid from its own scan order and the placement
+// result carries the carrier and start for the plan buffer only.
+lint_off -rule UNUSEDSIGNAL -file "*oc_scan_if.sv" -match "*'dem'?164:152,145,111:40?*"
+lint_off -rule UNUSEDSIGNAL -file "*oc_burst_if.sv" -match "*'rsp'?27:13?*"
+
+// The sequencer does not act on the end of the CRA pass.
+lint_off -rule UNUSEDSIGNAL -file "*oc_plan_ctrl_if.sv" -match "*'cra_done'*"

@@ -117,8 +117,10 @@ A pending commit stays pending across a realignment.
 -------
 
 The registers are 32 bits wide at the byte addresses below. Bits not listed
-read as zero and are ignored on write. A read of an unmapped address, or a
-write to an unmapped or read-only address, returns SLVERR and has no effect.
+read as zero and are ignored on write. A read of an unmapped or misaligned
+address, or a write to an unmapped, misaligned or read-only address, returns
+SLVERR and has no effect. A read of CMD_PUSH returns 0 with OKAY. ``irq`` and
+the status bits follow the events that set them by one cycle.
 
 ======= ============== ===== ===========================================================
 Address Name           Type  Description

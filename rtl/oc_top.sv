@@ -71,7 +71,9 @@ module oc_top
   // ---------------------------------------------------------------------------
   // Command queue and tables
   // ---------------------------------------------------------------------------
-  oc_cmd u_cmd (
+  oc_cmd #(
+      .Terminals(Terminals)
+  ) u_cmd (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awaddr (s_axil_awaddr),

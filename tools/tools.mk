@@ -58,3 +58,10 @@ synth_check = log=$(1)/synth.log; netlist=$(1)/$(2).v; status=0; \
     echo "synth: FAILED, netlist $$netlist is empty or holds no register"; \
     status=1; fi; \
   exit $$status
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Compile only, to tell a mutant that does not build from one that is killed.
+# Arguments: file list, top.
+sim_elab = poppy elab -f $(1) --top $(2)

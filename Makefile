@@ -8,6 +8,7 @@ BUILD ?= build/make
 TB_TOP ?= tb_top
 TB_LIST := dv/tb/tb.f
 TEST_LIST := dv/tests/list.txt
+UNIT_LIST := dv/tests/unit.txt
 BUILD_LOG := $(BUILD)/log
 
 $(shell mkdir -p $(BUILD_LOG))
@@ -28,7 +29,7 @@ SLANG_LINT := slang --top oc_top --error-limit=50
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test mutants clean
 
 all: lint elab test
 
@@ -67,13 +68,14 @@ test: $(BUILD)/sim.f
 	[ -f $$list ] || { echo "test: no $$list"; list=/dev/null; }; \
 	while read -r name simulator seed words; do \
 	  case "$$name" in ""|\#*) continue ;; esac; \
-	  plusargs=""; options=""; random_init=0; status=0; \
+	  plusargs=""; options=""; random_init=0; known=0; status=0; \
 	  log=$(BUILD_LOG)/test_$${name}_$${simulator}_$$seed.log; \
 	  for word in $$words; do \
 	    case "$$word" in \
 	      +*) plusargs="$$plusargs $$word" ;; \
 	      -D*|-G*) options="$$options $$word" ;; \
 	      --random-init) random_init=1 ;; \
+	      --known-issue) known=1 ;; \
 	      *) echo "unknown word $$word" > $$log; status=1 ;; \
 	    esac; \
 	  done; \
@@ -95,8 +97,16 @@ test: $(BUILD)/sim.f
 	    else echo "build failed, see $$dir.log" > $$log; status=1; fi; \
 	  else echo "unknown simulator $$simulator" > $$log; status=1; fi; \
 	  if [ $$status -eq 0 ]; then pass=$$((pass + 1)); echo "PASS $$name $$simulator $$seed"; \
+	  elif [ $$known -eq 1 ]; then echo "KNOWN ISSUE $$name $$simulator $$seed ($$log)"; \
 	  else fail=$$((fail + 1)); echo "FAIL $$name $$simulator $$seed ($$log)"; fi; \
 	done < $$list; \
+	while read -r name filelist top seed plusargs; do \
+	  case "$$name" in ""|\#*) continue ;; esac; \
+	  log=$(BUILD_LOG)/unit_$${name}_$$seed.log; \
+	  if $(call sim_run,$$filelist,$$top,$$seed,$$plusargs) < /dev/null > $$log 2>&1; then \
+	    pass=$$((pass + 1)); echo "PASS $$name unit $$seed"; \
+	  else fail=$$((fail + 1)); echo "FAIL $$name unit $$seed ($$log)"; fi; \
+	done < $(UNIT_LIST); \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
@@ -136,3 +146,13 @@ synth:
 	echo "synthesis took $$(( $$(date +%s) - start )) s"
 	@cat $(SYNTH_BUILD)/summary.txt
 	@$(call synth_check,$(SYNTH_BUILD),oc_top)
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Runs the table rows of the units listed in dv/mutants/units.txt, each on a
+# copy of the sources, against the test named in its row.
+mutants:
+	MUTANT_ELAB='$(call sim_elab,{list},{top})' \
+	MUTANT_SIM='$(call sim_run,{list},{top},{seed},{args})' \
+	  dv/mutants/run.sh

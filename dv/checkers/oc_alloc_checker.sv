@@ -1,0 +1,274 @@
+// =============================================================================
+// oc_alloc_checker.sv : demand allocator protocol assertions
+// =============================================================================
+
+module oc_alloc_checker
+  import oc_pkg::*;
+#(
+    parameter int unsigned Terminals = NumTerminals
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Plan control
+    input logic compute,
+    input logic scan_done,
+    input logic cra_done,
+    input logic abort,
+    input logic done,
+    input logic done_cra_only,
+
+    // Scan
+    input logic      scan_req_valid,
+    input logic      scan_req_ready,
+    input scan_req_t scan_req,
+    input logic      dem_valid,
+    input logic      dem_ready,
+    input demand_t   dem,
+
+    // Bursts
+    input logic       burst_req_valid,
+    input logic       burst_req_ready,
+    input burst_req_t burst_req,
+    input logic       rsp_valid,
+    input burst_rsp_t rsp,
+
+    // Events
+    input logic [3:0] unplaced
+);
+
+  localparam int unsigned TidCountW = $clog2(Terminals + 1);
+  localparam int unsigned OpenW = 4;
+  localparam logic [TidW:0] TidLimit = (TidW + 1)'(Terminals);
+
+  typedef enum logic [1:0] {
+    StepIdle,
+    StepScan,
+    StepCra,
+    StepPasses
+  } step_e;
+
+  // ---------------------------------------------------------------------------
+  // Plan tracking
+  // ---------------------------------------------------------------------------
+  step_e step;
+  logic [TidCountW-1:0] reqs_left;
+  logic [TidCountW-1:0] dems_left;
+  logic [OpenW-1:0] outstanding;
+  logic abort_seen;
+  logic cra_tid_valid;
+  tid_t cra_tid;
+  logic scan_take;
+  logic dem_take;
+  logic burst_take;
+
+  assign scan_take  = scan_req_valid && scan_req_ready;
+  assign dem_take   = dem_valid && dem_ready;
+  assign burst_take = burst_req_valid && burst_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step          <= StepIdle;
+      reqs_left     <= '0;
+      dems_left     <= '0;
+      outstanding   <= '0;
+      abort_seen    <= 1'b0;
+      cra_tid_valid <= 1'b0;
+      cra_tid       <= '0;
+    end else begin
+      if (scan_take) begin
+        reqs_left <= reqs_left - 1'b1;
+      end
+      if (dem_take) begin
+        dems_left <= dems_left - 1'b1;
+      end
+      if (burst_take && !rsp_valid) begin
+        outstanding <= outstanding + 1'b1;
+      end else if (rsp_valid && !burst_take) begin
+        outstanding <= outstanding - 1'b1;
+      end
+      if (abort) begin
+        abort_seen <= 1'b1;
+      end
+      if (burst_take) begin
+        cra_tid_valid <= 1'b1;
+        cra_tid       <= burst_req.tid;
+      end
+
+      case (step)
+        StepIdle: begin
+          if (compute) begin
+            step          <= StepScan;
+            reqs_left     <= TidCountW'(Terminals);
+            dems_left     <= TidCountW'(Terminals);
+            abort_seen    <= abort;
+            cra_tid_valid <= 1'b0;
+          end
+        end
+        StepScan:   if (scan_done) step <= StepCra;
+        StepCra:    if (cra_done) step <= StepPasses;
+        StepPasses: if (done) step <= StepIdle;
+        default:    step <= StepIdle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass order
+  // ---------------------------------------------------------------------------
+  a_compute_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) compute |-> step == StepIdle)
+  else $error("compute while a plan is computing");
+
+  a_scan_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_done |-> step == StepScan && dems_left == '0)
+  else $error("scan_done out of order or before the last demand record");
+
+  a_cra_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cra_done |-> step == StepCra)
+  else $error("cra_done out of order");
+
+  a_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> step == StepPasses)
+  else $error("done before the end of the CRA pass");
+
+  a_done_cra_only :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> done_cra_only == abort_seen)
+  else $error("done_cra_only %0b, abort seen %0b", $sampled(done_cra_only), $sampled(abort_seen));
+
+  a_pulses_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({scan_done, cra_done, done}))
+  else $error("plan pulses overlap");
+
+  // ---------------------------------------------------------------------------
+  // Scan requests and demand records
+  // ---------------------------------------------------------------------------
+  a_scan_req_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_req_valid |-> step == StepScan && reqs_left != '0)
+  else $error("scan request outside the scan");
+
+  a_scan_req_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_req_valid |-> scan_req.tid == tid_t'(reqs_left) - tid_t'(1))
+  else $error("scan request for tid %0d, %0d left", $sampled(scan_req.tid), $sampled(reqs_left));
+
+  a_scan_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_req_valid && !scan_req_ready |=> scan_req_valid && $stable(
+      scan_req
+  ))
+  else $error("scan request changed before it was taken");
+
+  a_dem_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dem_ready |-> step == StepScan && dems_left != '0)
+  else $error("demand record taken outside the scan");
+
+  a_dem_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dem_take |-> dem.tid == tid_t'(dems_left) - tid_t'(1))
+  else $error("demand record for tid %0d, %0d left", $sampled(dem.tid), $sampled(dems_left));
+
+  a_dem_known :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_valid |-> !$isunknown(dem))
+  else $error("demand record unknown while valid");
+
+  a_dem_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) dem_take |-> dems_left > reqs_left)
+  else $error("demand record ahead of its scan request");
+
+  // ---------------------------------------------------------------------------
+  // Burst requests
+  // ---------------------------------------------------------------------------
+  a_burst_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_req_valid |-> step == StepCra || step == StepPasses)
+  else $error("burst request outside the passes");
+
+  a_burst_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_req_valid && !burst_req_ready |=> burst_req_valid && $stable(
+      burst_req
+  ))
+  else $error("burst request changed before it was taken");
+
+  a_burst_known :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_req_valid |-> !$isunknown(burst_req))
+  else $error("burst request unknown while valid");
+
+  a_burst_category :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_req_valid |-> (burst_req.category == CatCra) == (step == StepCra))
+  else $error("burst category %0d in the wrong pass", $sampled(burst_req.category));
+
+  a_cra_no_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_req_valid && burst_req.category == CatCra |-> burst_req.vbdc_bytes == '0)
+  else $error("CRA burst carries VBDC bytes");
+
+  a_cra_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_take && step == StepCra && cra_tid_valid |-> burst_req.tid >= cra_tid)
+  else $error("CRA burst for tid %0d after tid %0d", $sampled(burst_req.tid), $sampled(cra_tid));
+
+  a_burst_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_req_valid |-> {1'b0, burst_req.tid} < TidLimit
+      && burst_req.burst_class < class_t'(NumClasses)
+      && burst_req.target < unit_t'(NumUnits))
+  else $error("burst request field out of range");
+
+  a_seed_new_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_req_valid && burst_req.seed_unit0 |-> burst_req.row_new)
+  else $error("seed_unit0 without row_new");
+
+  a_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !$isunknown(
+      rsp.fit
+  ) && (!rsp.fit || !$isunknown(
+      rsp
+  )))
+  else $error("placement result unknown");
+
+  a_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding != '0)
+  else $error("response without an open request");
+
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding != '1)
+  else $error("too many burst requests open");
+
+  // A CRA burst depends on the answer to the one before it, which may come
+  // in the same cycle
+  a_cra_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_take && step == StepCra |-> outstanding == '0 || (outstanding == 1 && rsp_valid))
+  else $error("CRA burst request taken while one is open");
+
+  a_passes_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cra_done || done |-> outstanding == '0 && !burst_req_valid)
+  else $error("pass ended with a burst request open");
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  a_unplaced_cra :
+  assert property (@(posedge clk) disable iff (!rst_n) unplaced[CatCra] |-> step == StepCra)
+  else $error("unplaced CRA counted outside the CRA pass");
+
+  a_unplaced_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (unplaced & ~(4'b0001 << CatCra)) != '0 |-> step == StepPasses)
+  else $error("unplaced burst counted outside the passes");
+
+  a_known_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {scan_req_valid, dem_ready, burst_req_valid, scan_done, cra_done, done, unplaced}
+  ))
+  else $error("allocator control output unknown");
+
+endmodule

@@ -1,0 +1,109 @@
+// =============================================================================
+// oc_alloc_pkg.sv : demand entry layout and CRA spacing table
+// =============================================================================
+
+package oc_alloc_pkg;
+  import oc_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Demand entry
+  // ---------------------------------------------------------------------------
+  // Payload bytes are not stored, because the plan's MODCOD table is fixed
+  // for the whole computation and gives them from each class's MODCOD.
+  typedef struct packed {
+    logic                               present;
+    group_t                             group;
+    class_t                             pref_class;
+    class_mask_t                        usable;
+    logic [NumClasses-1:0][ModcodW-1:0] modcod;
+    burst_count_t                       cra_left;
+    burst_count_t                       rbdc_left;
+    vbdc_t                              vbdc_left;
+    vbdc_t                              vbdc_granted;
+    burst_count_t                       fca_taken;
+    class_mask_t                        blocked;
+    row_t                               row;
+    logic                               row_valid;
+    logic                               seed;
+    logic                               edge_cra;
+    logic                               edge_all;
+  } demand_entry_t;
+
+  localparam int unsigned EntryW = $bits(demand_entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Group lists
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ListRbdc = 2'd0,
+    ListVbdc = 2'd1,
+    ListAll  = 2'd2
+  } list_e;
+
+  localparam int unsigned NumLists = 3;
+
+  // ---------------------------------------------------------------------------
+  // CRA spacing
+  // ---------------------------------------------------------------------------
+  // Burst i of n targets floor(i*320/n). Successive targets differ by the
+  // quotient of 320/n, plus one each time the running remainder reaches n.
+  typedef struct packed {
+    unit_t        quotient;
+    burst_count_t remainder;
+  } cra_step_t;
+
+  localparam int unsigned NumBurstCounts = 2 ** BurstCountW;
+
+  typedef cra_step_t [NumBurstCounts-1:0] cra_step_table_t;
+
+  function automatic cra_step_table_t build_cra_steps();
+    cra_step_table_t steps;
+    int unsigned     quotient;
+    steps    = '0;
+    quotient = NumUnits;
+    for (int unsigned count = 1; count < NumBurstCounts; count++) begin
+      while (quotient * count > NumUnits) begin
+        quotient--;
+      end
+      steps[count].quotient  = unit_t'(quotient);
+      steps[count].remainder = burst_count_t'(NumUnits - quotient * count);
+    end
+    return steps;
+  endfunction
+
+  localparam cra_step_table_t CraSteps = build_cra_steps();
+
+  // ---------------------------------------------------------------------------
+  // Class masks
+  // ---------------------------------------------------------------------------
+  function automatic class_t lowest_class(class_mask_t mask);
+    class_t result;
+    result = '0;
+    for (int k = NumClasses - 1; k >= 0; k--) begin
+      if (mask[k]) begin
+        result = class_t'(k);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic modcod_t class_modcod(logic [NumClasses-1:0][ModcodW-1:0] modcods, class_t k);
+    modcod_t result;
+    result = '0;
+    for (int index = 0; index < NumClasses; index++) begin
+      if (k == class_t'(index)) begin
+        result = modcods[index];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic class_mask_t classes_from(class_t first);
+    class_mask_t result;
+    for (int k = 0; k < NumClasses; k++) begin
+      result[k] = (class_t'(k) >= first);
+    end
+    return result;
+  endfunction
+
+endpackage

@@ -197,6 +197,25 @@ class oc_env;
     collect_responses();
   endtask
 
+  // Push written straight to CMD_PUSH, leaving the model and the expected
+  // responses to the caller
+  task raw_push(logic [3:0] opcode, byte unsigned tag, output logic [1:0] resp);
+    bit aborted;
+    axil.write(RegCmdPush, {16'h0, tag, 4'h0, opcode}, resp, aborted);
+  endtask
+
+  // Pops one response, waiting for it
+  task pop_response(output logic [31:0] data, input int unsigned limit = 200_000);
+    longint unsigned begin_cycle = sys.cycle;
+    do begin
+      read_reg(RegResp, data);
+      if (sys.cycle - begin_cycle > limit) begin
+        tb_error("command", "no response");
+        return;
+      end
+    end while (!data[31]);
+  endtask
+
   task check_free();
     logic [31:0] data;
     read_reg(RegCmdFree, data);
@@ -439,6 +458,22 @@ class oc_env;
                ));
   endtask
 
+  // Waits until the plan of superframe sf has been emitted
+  task wait_emitted(sf_t sf, output oc_plan_txn plan, input int unsigned limit = 200_000);
+    longint unsigned begin_cycle = sys.cycle;
+    plan = null;
+    while (!scoreboard.emitted_log.exists(
+        sf
+    )) begin
+      repeat (32) @(posedge sys.clk);
+      if (sys.cycle - begin_cycle > limit) begin
+        tb_error("env", $sformatf("plan sf %06h never emitted", sf));
+        return;
+      end
+    end
+    plan = scoreboard.emitted_log[sf];
+  endtask
+
   static function string counter_name(int unsigned index);
     counter_e name = counter_e'(index);
     return name.name();
@@ -455,6 +490,7 @@ class oc_env;
         "backpressure: plan %0d stalls %0d cycles, list %0d stalls %0d cycles; last plan %0d cycles",
         plan_sink.ready.stalls, plan_sink.ready.stalled_cycles, list_sink.ready.stalls,
         list_sink.ready.stalled_cycles, last_plan_cycles);
+    $display("control outputs checked known in %0d cycles out of reset", tb_known_checks);
     if (tb_errors == 0) $display("PASS %s", tb_test_name);
     else $display("FAIL %s with %0d errors", tb_test_name, tb_errors);
   endfunction

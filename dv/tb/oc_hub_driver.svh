@@ -17,6 +17,14 @@ class oc_hub_driver;
   // One sync number is corrupted when this is set
   bit                  corrupt_next_sync;
 
+  // A sync without a tick, carrying the next superframe's number, is sent
+  // in the middle of the current superframe when this is set
+  bit                  stray_sync;
+
+  // Hub time moves by this many superframes at the next boundary
+  int                  jump_next_sync;
+  longint unsigned     boundary_cycle;
+
   function new(virtual oc_hub_tb_if vif);
     this.vif = vif;
   endfunction
@@ -60,13 +68,15 @@ class oc_hub_driver;
           if (first) begin
             first = 1'b0;
           end else if (unit == NumUnits - 1) begin
-            unit       = 0;
-            current_sf = current_sf + 1;
+            unit           = 0;
+            current_sf     = current_sf + 1 + sf_t'(jump_next_sync);
+            jump_next_sync = 0;
           end else begin
             unit++;
           end
           vif.tick <= 1'b1;
           if (unit == 0) begin
+            boundary_cycle = tb_cycle;
             vif.sync   <= 1'b1;
             vif.number <= corrupt_next_sync ? current_sf ^ 24'h400000 : current_sf;
             corrupt_next_sync = 1'b0;
@@ -74,6 +84,11 @@ class oc_hub_driver;
           end
         end else begin
           countdown--;
+          if (stray_sync && unit == NumUnits / 2 && countdown == tick_cycles / 2) begin
+            vif.sync   <= 1'b1;
+            vif.number <= current_sf + 1;
+            stray_sync = 1'b0;
+          end
         end
       end
     end

@@ -27,7 +27,9 @@ class oc_ingest_driver;
     return msg;
   endfunction
 
-  // Valid stays high from one message to the next unless a gap is drawn.
+  // Valid is dropped after every transfer. A send in the same time step
+  // overrides the drop, so messages still go back to back unless a gap is
+  // drawn, and a caller that waits after its last send repeats nothing.
   task send(input logic [IngestW-1:0] data, output bit aborted);
     if (chance(gap_percent)) begin
       stop();
@@ -37,8 +39,8 @@ class oc_ingest_driver;
     vif.tvalid <= 1'b1;
     do @(posedge vif.clk); while (vif.rst_n && !vif.tready);
     aborted = !vif.rst_n;
-    if (aborted) stop();
-    else sent++;
+    vif.tvalid <= 1'b0;
+    if (!aborted) sent++;
   endtask
 
   function void stop();

@@ -7,6 +7,11 @@
 // command and ingest message that belongs to that plan's snapshot has been
 // applied, and before any that came in or after its start cycle. The
 // testbench keeps its stimulus inside quiet windows to make that hold.
+//
+// The model does not follow cycles, so it predicts a deadline abort only for
+// a DEADLINE below the number of terminals, which the scan alone exceeds.
+// Tests use such a value or one that no plan reaches. Skipped targets and
+// realignments are told to the model by the tests that cause them.
 
 class oc_ref_model;
 
@@ -47,6 +52,9 @@ class oc_ref_model;
   bit                     previous_cra_only;
   bit                     edge_cra          [];
   bit                     edge_all          [];
+
+  // Targets a test knows to be aborted by hub time
+  bit                     abort_target      [sf_t       ];
 
   // Counters this model predicts, by counter index
   longint unsigned        counter           [NumCounters];
@@ -95,6 +103,7 @@ class oc_ref_model;
     fca_max        = 4;
     vbdc_limit     = 24'h0F_FFFF;
     previous_valid = 1'b0;
+    abort_target.delete();
     foreach (term[t]) begin
       term[t].clear();
       demand[t].clear();
@@ -368,6 +377,7 @@ class oc_ref_model;
   function oc_plan_txn plan(sf_t target, sf_t start_sf);
     oc_plan_txn plan_out = new();
     bit         follows;
+    bit         aborted = deadline < terminals || abort_target.exists(target);
 
     // Bank swap
     if (commit_pending && sf_after_or_at(target, commit_sf)) begin
@@ -424,7 +434,7 @@ class oc_ref_model;
 
     plan_out.sf       = target;
     plan_out.epoch    = epoch;
-    plan_out.cra_only = 1'b0;
+    plan_out.cra_only = aborted;
     plan_out.records  = plan_out.entries.size();
     plan_out.enabled  = active.enabled_mask();
     foreach (plan_out.carrier_class[c]) plan_out.carrier_class[c] = active.carrier_class[c];
@@ -433,9 +443,45 @@ class oc_ref_model;
     previous_target   = target;
     previous_cra_only = plan_out.cra_only;
     counter[CntPlansDone]++;
+    if (aborted) counter[CntPlansCraOnly]++;
     plans++;
     bursts += plan_out.records;
     return plan_out;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Late targets and realignment
+  // ---------------------------------------------------------------------------
+  function int unsigned late_limit();
+    return (min_lead < lead) ? min_lead : lead;
+  endfunction
+
+  // A skipped target is not computed, so it is not the previous plan either
+  function void skip_target();
+    counter[CntPlansSkipped]++;
+    next_target = next_target + 1;
+  endfunction
+
+  // Skips every target that lies before now + the late limit
+  function int unsigned skip_late(sf_t now);
+    int unsigned count = 0;
+    while (!sf_after_or_at(
+        next_target, now + sf_t'(late_limit())
+    )) begin
+      skip_target();
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Count realigned to superframe now: next_target is kept when it lies after
+  // now and at most twice the lead ahead, else it restarts at now + lead.
+  // Returns 1 when next_target was kept.
+  function bit realign(sf_t now);
+    sf_t ahead = next_target - now;
+    if (ahead != 0 && !ahead[SfW-1] && ahead <= sf_t'(2 * lead)) return 1'b1;
+    next_target = now + sf_t'(lead);
+    return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -12,6 +12,11 @@ class oc_scoreboard;
 
   oc_plan_txn                    last_emitted;
   oc_ref_model                   model;
+
+  // Every plan emitted since the last flush, by sf and in order
+  oc_plan_txn                    emitted_log                 [sf_t];
+  sf_t                           emitted_order               [   $];
+  sf_t                           predicted_order             [   $];
   epoch_t                        emitted_epoch               [sf_t];
   logic        [NumCarriers-1:0] epoch_enabled[int unsigned];
 
@@ -29,6 +34,7 @@ class oc_scoreboard;
     if (expected.exists(plan.sf))
       tb_error("scoreboard", $sformatf("sf %06h predicted twice", plan.sf));
     tb_note(1, "model", $sformatf("predicted %s", plan.header_string()));
+    predicted_order.push_back(plan.sf);
     if (plan.enabled != 0) begin
       list_plan[plan.sf]  = plan;
       list_index[plan.sf] = 0;
@@ -48,6 +54,8 @@ class oc_scoreboard;
             ));
     check_invariants(plan);
     emitted_epoch[plan.sf] = plan.epoch;
+    emitted_log[plan.sf]   = plan;
+    emitted_order.push_back(plan.sf);
     if (expected.exists(plan.sf)) begin
       compare_plan(expected[plan.sf], plan);
       expected.delete(plan.sf);
@@ -69,7 +77,27 @@ class oc_scoreboard;
     list_index.delete();
     epoch_enabled.delete();
     emitted_epoch.delete();
+    emitted_log.delete();
+    emitted_order.delete();
+    predicted_order.delete();
     last_emitted = null;
+  endfunction
+
+  // A realignment that moves time back plans earlier superframes again
+  function void restart_order();
+    last_emitted = null;
+  endfunction
+
+  // The model predicted this plan, but the block must drop it at emission
+  function void expect_dropped(sf_t sf);
+    if (!expected.exists(sf)) begin
+      tb_error("scoreboard", $sformatf("sf %06h to be dropped was emitted or never predicted", sf));
+      return;
+    end
+    expected.delete(sf);
+    list_plan.delete(sf);
+    list_index.delete(sf);
+    tb_note(1, "scoreboard", $sformatf("sf %06h expected to be dropped", sf));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -13,7 +13,11 @@ class oc_ready_source;
   longint unsigned stalls;
   longint unsigned stalled_cycles;
 
+  // Set by a sink to stop its stream until the test releases it
+  bit              held;
+
   function bit next();
+    if (held) return 1'b0;
     if (stall_left > 0) begin
       stall_left--;
       stalled_cycles++;
@@ -42,6 +46,14 @@ class oc_plan_sink;
   int unsigned                      plans;
   int unsigned                      cut_by_reset;
 
+  // Header offers and the stall armed for one plan
+  longint unsigned                  offer_cycle;
+  sf_t                              offer_hub_sf;
+  bit                               offer_hub_running;
+  bit                               hold_armed;
+  sf_t                              hold_sf;
+  int unsigned                      late_offers;
+
   logic                             last_valid;
   logic                             last_ready;
   logic                             last_end;
@@ -65,12 +77,42 @@ class oc_plan_sink;
         current    = null;
         last_valid = 1'b0;
       end else begin
+        if (vif.tvalid === 1'b1 && !(last_valid && !last_ready)) note_offer();
         check_stable();
         if (vif.tvalid && vif.tready) take(vif.tdata, vif.tlast);
       end
       vif.tready <= ready.next();
     end
   endtask
+
+  // Stops the stream once the header of plan sf has been taken
+  function void hold_after_header(sf_t sf);
+    hold_armed = 1'b1;
+    hold_sf    = sf;
+  endfunction
+
+  function void release_hold();
+    hold_armed = 1'b0;
+    ready.held = 1'b0;
+  endfunction
+
+  // Hub time when a beat is first offered. A plan header must be offered
+  // before its superframe begins; the few cycles after a boundary are let
+  // pass because the hub count runs ahead of the block's.
+  function void note_offer();
+    offer_cycle       = tb_cycle;
+    offer_hub_running = hub != null && hub.running;
+    if (offer_hub_running) offer_hub_sf = hub.current_sf;
+  endfunction
+
+  function void check_offer(sf_t sf);
+    if (!offer_hub_running || !sf_after_or_at(offer_hub_sf, sf)) return;
+    if (offer_hub_sf == sf && offer_cycle <= hub.boundary_cycle + 3) return;
+    late_offers++;
+    tb_error("plan", $sformatf(
+             "plan sf %06h offered in superframe %06h at cycle %0d", sf, offer_hub_sf, offer_cycle
+             ));
+  endfunction
 
   function void check_stable();
     if ($isunknown(vif.tvalid)) tb_error("plan", "tvalid unknown");
@@ -107,6 +149,8 @@ class oc_plan_sink;
         current.records     = header.records;
         current.enabled     = header.enabled;
         current.first_cycle = tb_cycle;
+        check_offer(header.sf);
+        if (hold_armed && header.sf == hold_sf) ready.held = 1'b1;
 
         // A plan whose superframe has begun must have been dropped. The hub
         // count runs one cycle ahead of the block's, so equality is let pass.
@@ -178,6 +222,8 @@ class oc_list_sink;
   oc_list_txn                          current;
   int unsigned                         beats;
   int unsigned                         lists;
+  bit                                  hold_armed;
+  sf_t                                 hold_sf;
 
   logic                                last_valid;
   logic                                last_ready;
@@ -193,6 +239,17 @@ class oc_list_sink;
 
   function void idle();
     vif.tready = 1'b0;
+  endfunction
+
+  // Stops the stream once the first list header of plan sf has been taken
+  function void hold_after_header(sf_t sf);
+    hold_armed = 1'b1;
+    hold_sf    = sf;
+  endfunction
+
+  function void release_hold();
+    hold_armed = 1'b0;
+    ready.held = 1'b0;
   endfunction
 
   task run();
@@ -245,6 +302,7 @@ class oc_list_sink;
         current.carrier       = dest;
         current.carrier_class = header.carrier_class;
         current.records       = header.records;
+        if (hold_armed && header.sf == hold_sf) ready.held = 1'b1;
       end
       KindRecord: begin
         if (current == null) begin

@@ -20,4 +20,7 @@ package oc_tb_pkg;
   `include "oc_env.svh"
   `include "oc_test_base.svh"
   `include "oc_tests.svh"
+  `include "oc_tests_tables.svh"
+  `include "oc_tests_timing.svh"
+  `include "oc_test_select.svh"
 endpackage

@@ -9,6 +9,8 @@ typedef struct packed {
   category_e category;
 } list_entry_t;
 
+typedef entry_t entry_queue_t[$];
+
 function automatic string entry_string(entry_t entry);
   return $sformatf(
       "tid %0d c%0d s%0d k%0d m%0d cat %0d vb %0d",

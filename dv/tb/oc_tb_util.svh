@@ -8,6 +8,7 @@ string tb_test_name = "none";
 int unsigned tb_errors;
 int unsigned tb_max_errors = 20;
 int unsigned tb_verbosity;
+longint unsigned tb_known_checks;
 
 // -----------------------------------------------------------------------------
 // Messages

@@ -90,6 +90,15 @@ class oc_test;
     return tid;
   endfunction
 
+  // Terminals 0 to count-1 with CRA, spread over groups and class_min 0 to 2
+  task fixed_population(int unsigned count);
+    for (int unsigned tid = 0; tid < count; tid++)
+      env.oc_logon(tid, tid % NumGroups, urand_range(16, 400), urand_range(0, 1024), tid % 3);
+    env.collect_responses();
+    for (int unsigned tid = 0; tid < count; tid++) random_report(tid);
+    env.ingest.stop();
+  endtask
+
   task random_logon(int unsigned tid);
     if (!logon_item.randomize()) tb_error("test", "logon arguments not solved");
     env.oc_logon(tid, logon_item.group, logon_item.cra_kbps, logon_item.rbdc_max_kbps,
@@ -104,6 +113,64 @@ class oc_test;
   task random_report(int unsigned tid);
     int unsigned k = urand_range(0, 5);
     env.send_esn0(tid, sat12(random_esn0() + int'(ClassOffsetQ4[k])), k);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks on emitted plans
+  // ---------------------------------------------------------------------------
+  static function entry_queue_t terminal_entries(oc_plan_txn plan, int unsigned tid);
+    entry_queue_t found;
+    foreach (plan.entries[i]) if (plan.entries[i].tid == tid) found.push_back(plan.entries[i]);
+    return found;
+  endfunction
+
+  // Bursts of one terminal: their number, and class and MODCOD unless negative
+  function void check_terminal(oc_plan_txn plan, int unsigned tid, int unsigned count,
+                               int burst_class, int modcod, string what);
+    entry_queue_t found;
+    if (plan == null) return;
+    found = terminal_entries(plan, tid);
+    if (found.size() != count) begin
+      tb_error(what, $sformatf(
+               "sf %06h tid %0d: %0d bursts, want %0d", plan.sf, tid, found.size(), count));
+      return;
+    end
+    foreach (found[i]) begin
+      if ((burst_class >= 0 && found[i].burst_class != burst_class) ||
+          (modcod >= 0 && found[i].modcod != modcod)) begin
+        tb_error(what, $sformatf(
+                 "sf %06h: %s, want class %0d MODCOD %0d",
+                 plan.sf,
+                 entry_string(
+                     found[i]
+                 ),
+                 burst_class,
+                 modcod
+                 ));
+        return;
+      end
+    end
+    tb_note(1, what, $sformatf("sf %06h tid %0d: %0d bursts as expected", plan.sf, tid, count));
+  endfunction
+
+  // Pairs of bursts of one terminal in neighbouring slots of one carrier
+  static function int unsigned adjacent_pairs(oc_plan_txn plan);
+    int unsigned pairs = 0;
+    foreach (plan.entries[i]) begin
+      for (int unsigned j = i + 1; j < plan.entries.size(); j++) begin
+        entry_t a = plan.entries[i];
+        entry_t b = plan.entries[j];
+        if (b.carrier != a.carrier) break;
+        if (b.tid == a.tid && b.start == a.start + (1 << a.burst_class)) pairs++;
+      end
+    end
+    return pairs;
+  endfunction
+
+  task read_count(counter_e index, output longint unsigned value);
+    logic [31:0] data;
+    env.read_counter(index, data);
+    value = data;
   endtask
 
   // ---------------------------------------------------------------------------

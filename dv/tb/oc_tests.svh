@@ -792,6 +792,28 @@ class oc_test_full extends oc_test;
     cfg.list_ready  = 90;
   endfunction
 
+  // The specification gives about 18,000 cycles of hold at full size, which
+  // the demodulators must buffer, so more than a tenth over it fails.
+  task measure_hold();
+    logic            [31:0] status;
+    longint unsigned        begin_cycle = env.sys.cycle;
+    longint unsigned        rise;
+    longint unsigned        hold;
+    do env.read_reg(RegStatus, status); while (!status[3] && env.sys.cycle - begin_cycle < 20_000);
+    if (!status[3]) begin
+      tb_error("full", "STATUS.hold never set by the first plan");
+      return;
+    end
+    rise = env.sys.cycle;
+    do env.read_reg(RegStatus, status); while (status[3] && env.sys.cycle - rise < 200_000);
+    hold = env.sys.cycle - rise;
+    $display(
+        "full-size hold: STATUS.hold read high for %0d cycles with %0d terminals (about 18000 specified)",
+        hold, cfg.terminals);
+    if (cfg.terminals == NumTerminals && hold > 19_800)
+      tb_error("full", $sformatf("hold of %0d cycles, over 18000 by more than 10%%", hold));
+  endtask
+
   virtual task body();
     // Carriers per class: 4 x 320 + 7 x 160 + 10 x 80 + 12 x 40 + 12 x 20 + 17 x 10 slots
     int unsigned        per_class   [NumClasses] = '{4, 7, 10, 12, 12, 17};
@@ -818,6 +840,7 @@ class oc_test_full extends oc_test;
     env.ingest.stop();
 
     env.start_time(cfg.first_sf);
+    measure_hold();
     for (int unsigned plans = 0; plans < cfg.superframes; plans++) begin
       int unsigned seen = env.plan_sink.plans;
       while (env.plan_sink.plans == seen) repeat (256) @(posedge env.sys.clk);
@@ -832,58 +855,3 @@ class oc_test_full extends oc_test;
   endtask
 
 endclass
-
-// -----------------------------------------------------------------------------
-// Test selection
-// -----------------------------------------------------------------------------
-task automatic run_test(oc_env env);
-  string  name;
-  int     seed;
-  oc_test test;
-
-  if (!$value$plusargs("TEST=%s", name)) name = "smoke";
-  if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-  void'($value$plusargs("VERBOSE=%d", tb_verbosity));
-  tb_test_name = name;
-
-  case (name)
-    "smoke": begin
-      oc_test_smoke t = new(env);
-      test = t;
-    end
-    "cra_random": begin
-      oc_test_cra_random t = new(env);
-      test = t;
-    end
-    "commit": begin
-      oc_test_commit t = new(env);
-      test = t;
-    end
-    "reset": begin
-      oc_test_reset t = new(env);
-      test = t;
-    end
-    "edge": begin
-      oc_test_edge t = new(env);
-      test = t;
-    end
-    "time_fault": begin
-      oc_test_time_fault t = new(env);
-      test = t;
-    end
-    "esn0": begin
-      oc_test_esn0 t = new(env);
-      test = t;
-    end
-    "full": begin
-      oc_test_full t = new(env);
-      test = t;
-    end
-    default: begin
-      $display("FAIL %s: no such test", name);
-      $fatal(1, "unknown test");
-    end
-  endcase
-  test.run();
-  if (tb_errors != 0) $fatal(1, "%0d errors", tb_errors);
-endtask

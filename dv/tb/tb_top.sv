@@ -113,6 +113,33 @@ module tb_top;
   // Outputs are registered, so the check starts at the second edge of reset.
   logic in_reset_q = 1'b0;
 
+  logic [8:0] control;
+
+  assign control = {
+    axil.awready,
+    axil.wready,
+    axil.arready,
+    axil.bvalid,
+    axil.rvalid,
+    ingest.tready,
+    plan.tvalid,
+    list.tvalid,
+    irq
+  };
+
+  // Control outputs must be known from the second edge of reset on, also
+  // when the design starts from random values.
+  always @(posedge clk) begin
+    if ((in_reset_q || sys.rst_n) && $isunknown(control)) begin
+      oc_tb_pkg::tb_error("reset", $sformatf(
+                          "control output unknown %s reset: aw w ar b r in pl ls irq = %b",
+                          sys.rst_n ? "after" : "in",
+                          control
+                          ));
+    end
+    if (sys.rst_n) oc_tb_pkg::tb_known_checks++;
+  end
+
   always @(posedge clk) begin
     in_reset_q <= !sys.rst_n;
     if (in_reset_q && !sys.rst_n) begin

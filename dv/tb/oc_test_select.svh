@@ -1,0 +1,91 @@
+// =============================================================================
+// oc_test_select.svh : test selection by name
+// =============================================================================
+
+task automatic run_test(oc_env env);
+  string  name;
+  int     seed;
+  oc_test test;
+
+  if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+  if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+  void'($value$plusargs("VERBOSE=%d", tb_verbosity));
+  tb_test_name = name;
+
+  case (name)
+    "smoke": begin
+      oc_test_smoke t = new(env);
+      test = t;
+    end
+    "cra_random": begin
+      oc_test_cra_random t = new(env);
+      test = t;
+    end
+    "commit": begin
+      oc_test_commit t = new(env);
+      test = t;
+    end
+    "reset": begin
+      oc_test_reset t = new(env);
+      test = t;
+    end
+    "edge": begin
+      oc_test_edge t = new(env);
+      test = t;
+    end
+    "time_fault": begin
+      oc_test_time_fault t = new(env);
+      test = t;
+    end
+    "esn0": begin
+      oc_test_esn0 t = new(env);
+      test = t;
+    end
+    "full": begin
+      oc_test_full t = new(env);
+      test = t;
+    end
+    "commit_random": begin
+      oc_test_commit_random t = new(env);
+      test = t;
+    end
+    "usable_class": begin
+      oc_test_usable_class t = new(env);
+      test = t;
+    end
+    "stage_commit": begin
+      oc_test_stage_commit t = new(env);
+      test = t;
+    end
+    "esn0_rules": begin
+      oc_test_esn0_rules t = new(env);
+      test = t;
+    end
+    "edge_guard": begin
+      oc_test_edge_guard t = new(env);
+      test = t;
+    end
+    "time_jump": begin
+      oc_test_time_jump t = new(env);
+      test = t;
+    end
+    "stall": begin
+      oc_test_stall t = new(env);
+      test = t;
+    end
+    "deadline": begin
+      oc_test_deadline t = new(env);
+      test = t;
+    end
+    "cmd_queue": begin
+      oc_test_cmd_queue t = new(env);
+      test = t;
+    end
+    default: begin
+      $display("FAIL %s: no such test", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+  test.run();
+  if (tb_errors != 0) $fatal(1, "%0d errors", tb_errors);
+endtask

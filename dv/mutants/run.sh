@@ -23,11 +23,17 @@ expand() {
 killed=0
 survived=0
 broken=0
+waived=0
 mkdir -p "$work"
 
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" != id ] || continue
   case " $(echo $units) " in *" $unit "*) ;; *) continue ;; esac
+  if reason=$(grep -P "^$id\t" dv/mutants/waivers.tsv | cut -f2) && [ -n "$reason" ]; then
+    echo "$id $unit $kind: waived, $reason"
+    waived=$((waived + 1))
+    continue
+  fi
 
   # Copy and apply
   dir=$work/$id
@@ -70,5 +76,5 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   fi
 done <"$table"
 
-echo "mutants: $killed killed, $survived survived, $broken not built or line gone"
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built or line gone"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

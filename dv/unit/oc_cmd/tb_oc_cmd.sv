@@ -14,7 +14,7 @@ module tb_oc_cmd;
   localparam int unsigned Terminals = 256;
   localparam int unsigned RandomOps = 600;
   localparam int unsigned InitCycles = 40;
-  localparam int unsigned WatchdogCycles = 5_000_000;
+  localparam int unsigned WatchdogCycles = 1_000_000;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
 
@@ -1248,6 +1248,19 @@ module tb_oc_cmd;
     repeat (InitCycles) @(negedge clk);
   endtask
 
+  // Commit for superframe 0 before any plan starts
+  task automatic test_commit_after_reset();
+    apply_reset(3);
+    commit.time_valid  = 1'b1;
+    commit.next_target = '0;
+    command(OpCommit, 150, 32'h0000_0000, 0, RcOk);
+    read_expect(RegCommitSf, 32'h8000_0000);
+    read_expect(RegEpoch, 32'h0);
+
+    apply_reset(3);
+    repeat (InitCycles) @(negedge clk);
+  endtask
+
   // Every payload against a plain division, with random output stalls
   task automatic test_divider_sweep();
     int longest = 0;
@@ -1407,6 +1420,8 @@ module tb_oc_cmd;
     test_counters();
     $display("%t reset_in_traffic", $time);
     test_reset_in_traffic();
+    $display("%t commit_after_reset", $time);
+    test_commit_after_reset();
     $display("%t divider_sweep", $time);
     test_divider_sweep();
     $display("%t random", $time);
@@ -1423,9 +1438,12 @@ module tb_oc_cmd;
     $finish;
   end
 
+  // Watchdog
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "timeout");
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = WatchdogCycles;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", limit);
   end
 
 endmodule

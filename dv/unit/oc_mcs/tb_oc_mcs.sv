@@ -31,6 +31,7 @@ module tb_oc_mcs;
 
   localparam int EsnMax = 2 ** (Esn0W - 1) - 1;
   localparam int EsnMin = -(2 ** (Esn0W - 1));
+  localparam int unsigned WatchdogCycles = 400_000;
 
   typedef struct packed {
     logic   init;
@@ -1040,6 +1041,14 @@ module tb_oc_mcs;
       $fatal(1, "oc_mcs unit test failed");
     end
     $finish;
+  end
+
+  // Watchdog
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = WatchdogCycles;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", limit);
   end
 
 endmodule

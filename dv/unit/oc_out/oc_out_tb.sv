@@ -8,7 +8,7 @@ module oc_out_tb;
   import oc_pkg::*;
   import oc_out_tb_pkg::*;
 
-  localparam int unsigned Watchdog = 4_000_000;
+  localparam int unsigned Watchdog = 2_000_000;
   localparam sf_t CurrentSf = 24'h00_1234;
 
   typedef struct {
@@ -635,10 +635,12 @@ module oc_out_tb;
     $finish;
   end
 
+  // Watchdog
   initial begin
-    repeat (Watchdog) @(posedge clk);
-    $error("watchdog expired");
-    $finish;
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = Watchdog;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", limit);
   end
 
 endmodule

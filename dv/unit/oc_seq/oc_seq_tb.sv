@@ -356,6 +356,7 @@ module oc_seq_tb;
 
   bit          aborted;
   bit          cra_only;
+  bit          started_since_reset;
   sf_t         plan_target;
   logic        plan_bank;
   int unsigned start_cycle;
@@ -373,6 +374,7 @@ module oc_seq_tb;
     cycle++;
     if (!rst_n) begin
       active = 1'b0;
+      started_since_reset = 1'b0;
       idle_ready_cycles = 0;
       tick_d = 1'b0;
       sync_d = 1'b0;
@@ -400,9 +402,16 @@ module oc_seq_tb;
         faults_seen++;
       end
 
+      // No event before the first plan
+      if (!started_since_reset && (events.plan_done || events.plan_cra_only ||
+                                   events.plan_skipped || events.time_fault)) begin
+        fail("event pulse after reset before any plan started");
+      end
+
       // Start
       if (plan.start) begin
         plans_started++;
+        started_since_reset = 1'b1;
         if (active) begin
           fail("start while a plan is active");
         end
@@ -805,10 +814,12 @@ module oc_seq_tb;
     $finish;
   end
 
+  // Watchdog
   initial begin
-    repeat (Watchdog) @(posedge clk);
-    $error("watchdog expired");
-    $finish;
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = Watchdog;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", limit);
   end
 
 endmodule

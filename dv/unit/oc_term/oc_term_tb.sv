@@ -10,6 +10,7 @@ module oc_term_tb
 
   localparam int unsigned SfMask = (1 << SfW) - 1;
   localparam int unsigned VbdcMax = (1 << VbdcW) - 1;
+  localparam int unsigned WatchdogCycles = 1_000_000;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -609,12 +610,16 @@ module oc_term_tb
     rst_n = 1'b1;
   endtask
 
+  // Sweep, allowed twice its nominal Terminals / 2 cycles
   task automatic wait_init();
     longint start = cycle;
-    while (!termcmd.init_done) begin
+    while (!termcmd.init_done && (cycle - start <= Terminals)) begin
       @(negedge clk);
     end
     init_cycles = cycle - start;
+    if (!termcmd.init_done) begin
+      $fatal(1, "%0d: sweep not finished after %0d cycles", cycle, init_cycles);
+    end
   endtask
 
   // Plays oc_seq and oc_alloc for one plan: start, drain, scan, release
@@ -964,6 +969,14 @@ module oc_term_tb
              esn0_stall_cycles);
     $display("oc_term_tb: %0d passed, %0d failed", checks - failures, failures);
     $finish;
+  end
+
+  // Watchdog
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = WatchdogCycles;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", limit);
   end
 
 endmodule

@@ -115,7 +115,93 @@ Plan buffers            oc_out   2 x 4,096 entries        Valid vector cleared w
 Tables                  oc_cmd   2 banks in flops         Reset to zero
 ======================= ======== ======================== ==========================================
 
-6 Budgets
+6 Unit Structure
+================
+
+6.1 oc_cmd
+----------
+
+The register block (``oc_cmd_regs``) decodes all twelve address bits and
+answers each access two cycles after its handshake. Every accepted push
+reserves a response entry, so ``CMD_FREE`` counts the command queue and the
+response queue together. The executor (``oc_cmd_exec``) pops one command at a
+time, runs its checks in the order of the specification and answers a NOP or
+stage command three cycles after the pop. A MODCOD stage waits for the
+restoring divider (``oc_recip_div``), which takes 19 cycles, so the stage
+answers 22 cycles after the pop. At a swap request the executor takes the
+queue count, without a push of the same cycle, drains exactly that many
+commands and then swaps. The capacity check keeps an exact running sum of
+shadow slots, updated at each carrier stage.
+
+6.2 oc_term
+-----------
+
+One five-stage pipeline serves commands, scan requests and ingest in that
+order of priority and takes one operation per cycle without stalling. The
+terminal state sits in a two-port array of 64-bit rows, two records a row,
+and the RAM output is registered before use, which gives the two-cycle read.
+Forwarding works on whole rows from the three previous writes and from the
+operation directly ahead, so consecutive messages for one terminal or for the
+two terminals of a row need no stall. Logon fields and the RBDC rate and stamp
+sit in two one-port arrays. A scan request enters only when no other operation
+is in flight, which keeps the one-port reads apart from ingest writes. Es/N0
+reports and snapshots leave through eight-entry FIFOs whose space is reserved
+by credits when an operation is accepted. The sweep after reset takes
+``Terminals / 2`` cycles.
+
+6.3 oc_mcs
+----------
+
+Es/N0 records of 48 bits are packed four to a 192-bit row. The report
+pipeline reads, smooths and then applies the hysteresis, each stage with its
+own forwarding, at one report per cycle. ``esn0.ready`` is low from the cycle
+after a snapshot is presented until eight cycles after the last one, so a
+snapshot always reflects every report accepted before it. The scan path is a
+14-stage pipeline that never stalls. Estimates and the 96 threshold compares,
+the best-MODCOD tree and the preferred class take two stages each, and the
+ceiling takes five (two multiplies, a remainder and the correction). A
+16-entry FIFO takes the demand records, and a snapshot is accepted only while
+the FIFO has room for it and for everything in the pipeline.
+
+6.4 oc_alloc
+------------
+
+The scan reads the old demand entry and writes the new one in alternate
+cycles of the one-port table, which gives two cycles per tid. Each tid is
+inserted at the head of its group's lists, and the 32 closures write all three
+lists at once. The CRA pass walks the table in ascending tid order and builds
+each next request from the placer's response in the same cycle. Burst targets
+come from a 256-entry constant table, so no divide is needed.
+
+6.5 oc_place
+------------
+
+The placer latches the tables at the start of the computation, announces the
+plan to oc_out one cycle later and computes the slot bases one carrier per
+cycle, so it is ready about 65 cycles after the start. A search takes four
+cycles from acceptance to response, whether it places or fails. The first
+stage reduces the timeline row over ``2^k`` units and masks it with the class
+free-slot vector and the target. The second finds the lowest candidate in each
+group of 32 slots and selects that group's occupancy column. The third picks
+the first group, wrapping once, and the lowest free carrier. Occupancy is
+kept in flops (320 columns of 64 carriers) with a written vector, so nothing
+is cleared word by word at plan start. A one-entry pending write forwards the
+row being placed to a following request for the same terminal.
+
+6.6 oc_seq and oc_out
+---------------------
+
+The sequencer keeps the unit and superframe count, decides starts and skips
+one cycle after the count moves, and prefers the plan buffer it did not use
+last. oc_out keeps a 4,096-bit valid vector and a CRA vector per buffer and
+finds the next valid slot with a priority encoder over 64-bit words, so empty
+slots cost no output cycles. Both streams read one buffer through its single
+port, so each runs at about half a beat per cycle while the other is also
+reading the same buffer, and at one beat per cycle while the other is
+stalled. A buffer is released when the last beat of each stream has been
+registered.
+
+7 Budgets
 =========
 
 The design's own worst case for a full plan of 8,192 terminals and 4,096

@@ -23,6 +23,7 @@ class oc_env;
   // Quiet window of the current superframe
   sf_t                 window_sf;
   int unsigned         last_plan_cycles;
+  int unsigned         vbdc_checks;
 
   function new(int unsigned terminals, virtual oc_sys_tb_if sys, virtual oc_axil_tb_if axil_vif,
                virtual oc_ingest_tb_if ingest_vif, virtual oc_plan_tb_if plan_vif,
@@ -329,6 +330,7 @@ class oc_env;
         window_sf = seen_sf;
         ok        = 1'b1;
         check_plan_registers(status);
+        if (scoreboard.expected.num() == 0) check_vbdc_conservation();
         return;
       end
       repeat (8) @(posedge sys.clk);
@@ -431,6 +433,7 @@ class oc_env;
       repeat (64) @(posedge sys.clk);
     repeat (200) @(posedge sys.clk);
     scoreboard.final_check(allowed_missing);
+    if (scoreboard.expected.num() == 0) check_vbdc_conservation();
 
     // Counters the model predicts
     foreach (model.counter[i]) begin
@@ -456,6 +459,38 @@ class oc_env;
                value,
                scoreboard.last_emitted.records
                ));
+  endtask
+
+  // Bytes in = granted + dropped + discarded + clipped + backlog, read
+  // between plans with no plan waiting for emission
+  task check_vbdc_conservation();
+    logic            [31:0] granted;
+    logic            [31:0] dropped;
+    logic            [31:0] discarded;
+    logic            [31:0] clipped;
+    longint unsigned        backlog = model.passes.backlog_total();
+    read_counter(CntVbdcGranted, granted);
+    read_counter(CntVbdcDropped, dropped);
+    read_counter(CntVbdcDiscarded, discarded);
+    read_counter(CntVbdcClipped, clipped);
+    if (!sys.rst_n) return;
+
+    // A VBDC_LIMIT lowered below a backlog clips bytes that a plan has already
+    // granted, and their settlement then finds too little backlog. Those
+    // bytes are counted twice, so the model's shortfall is added to the input.
+    if (32'(model.vbdc_in + model.passes.settle_shortfall) !=
+        32'(granted + dropped + discarded + clipped + backlog))
+      tb_error("vbdc", $sformatf(
+               "%0d bytes in (%0d short at settlement), granted %0d dropped %0d discarded %0d clipped %0d backlog %0d",
+               model.vbdc_in,
+               model.passes.settle_shortfall,
+               granted,
+               dropped,
+               discarded,
+               clipped,
+               backlog
+               ));
+    vbdc_checks++;
   endtask
 
   // Waits until the plan of superframe sf has been emitted
@@ -490,6 +525,7 @@ class oc_env;
         "backpressure: plan %0d stalls %0d cycles, list %0d stalls %0d cycles; last plan %0d cycles",
         plan_sink.ready.stalls, plan_sink.ready.stalled_cycles, list_sink.ready.stalls,
         list_sink.ready.stalled_cycles, last_plan_cycles);
+    $display("VBDC conservation checked %0d times", vbdc_checks);
     $display("control outputs checked known in %0d cycles out of reset", tb_known_checks);
     if (tb_errors == 0) $display("PASS %s", tb_test_name);
     else $display("FAIL %s with %0d errors", tb_test_name, tb_errors);

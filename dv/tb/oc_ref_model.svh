@@ -45,6 +45,7 @@ class oc_ref_model;
   oc_ref_terminal         term              [];
   oc_ref_demand           demand            [];
   oc_ref_placer           placer;
+  oc_ref_passes           passes;
 
   // Previous computed plan
   bit                     previous_valid;
@@ -67,6 +68,7 @@ class oc_ref_model;
     shadow         = new();
     active         = new();
     placer         = new();
+    passes         = new(this);
     term           = new[terminals];
     demand         = new[terminals];
     edge_cra       = new[terminals];
@@ -112,6 +114,7 @@ class oc_ref_model;
     end
     foreach (counter[i]) counter[i] = 0;
     vbdc_in = 0;
+    passes.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -396,6 +399,7 @@ class oc_ref_model;
       int unsigned    rbdc_kbps = 0;
 
       d.clear();
+      passes.settle_terminal(tid, t);
       if (t.present && t.leaving) begin
         counter[CntVbdcDiscarded] += t.backlog;
         t.clear();
@@ -419,6 +423,7 @@ class oc_ref_model;
 
     // Passes
     cra_pass(plan_out);
+    passes.run(target, aborted);
 
     // Records in slot order
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin

@@ -94,6 +94,7 @@ class oc_scoreboard;
       tb_error("scoreboard", $sformatf("sf %06h to be dropped was emitted or never predicted", sf));
       return;
     end
+    if (model != null) model.passes.plan_dropped(expected[sf]);
     expected.delete(sf);
     list_plan.delete(sf);
     list_index.delete(sf);

@@ -14,6 +14,7 @@ package oc_tb_pkg;
   `include "oc_hub_driver.svh"
   `include "oc_ref_state.svh"
   `include "oc_ref_placer.svh"
+  `include "oc_ref_passes.svh"
   `include "oc_ref_model.svh"
   `include "oc_scoreboard.svh"
   `include "oc_stream_sinks.svh"
@@ -22,5 +23,6 @@ package oc_tb_pkg;
   `include "oc_tests.svh"
   `include "oc_tests_tables.svh"
   `include "oc_tests_timing.svh"
+  `include "oc_tests_demand.svh"
   `include "oc_test_select.svh"
 endpackage

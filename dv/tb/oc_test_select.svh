@@ -81,6 +81,54 @@ task automatic run_test(oc_env env);
       oc_test_cmd_queue t = new(env);
       test = t;
     end
+    "deficit_carry": begin
+      oc_test_deficit_carry t = new(env);
+      test = t;
+    end
+    "deficit_guarantee": begin
+      oc_test_deficit_guarantee t = new(env);
+      test = t;
+    end
+    "passes_random": begin
+      oc_test_passes_random t = new(env);
+      test = t;
+    end
+    "rbdc_timeout": begin
+      oc_test_rbdc_timeout t = new(env);
+      test = t;
+    end
+    "logoff_backlog": begin
+      oc_test_logoff_backlog t = new(env);
+      test = t;
+    end
+    "deadline_pass": begin
+      oc_test_deadline_pass t = new(env);
+      test = t;
+    end
+    "weight_zero": begin
+      oc_test_weight_zero t = new(env);
+      test = t;
+    end
+    "cap_guarantee": begin
+      oc_test_cap_guarantee t = new(env);
+      test = t;
+    end
+    "demand_load": begin
+      oc_test_demand_load t = new(env);
+      test = t;
+    end
+    "demand_full": begin
+      oc_test_demand_full t = new(env);
+      test = t;
+    end
+    "demand_stall": begin
+      oc_test_demand_stall t = new(env);
+      test = t;
+    end
+    "hold_commands": begin
+      oc_test_hold_commands t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -91,7 +91,8 @@ Offset  0     48    96    144   193   241
 
 ``hub_tick`` pulses once per unit. ``hub_sf_sync`` pulses in the same cycle as
 the tick that starts unit 0 of superframe ``hub_sf_number``. The block counts
-units 0 to 319 and the current superframe ``current_sf`` (24 bits, wrapping).
+units 0 to 319 and the current superframe ``current_sf`` (24 bits, wrapping),
+which is 0 until the first sync.
 Superframe numbers are compared serially: ``a`` is at or after ``b`` when
 ``(a - b) mod 2^24`` is below ``2^23``.
 
@@ -465,7 +466,8 @@ plan. A burst that fits in no class is counted as unplaced in its category.
 In the CRA pass every remaining CRA burst of a terminal whose classes are all
 blocked is counted as unplaced. In the other passes a terminal is unlinked
 from the list being walked when its demand of that pass is met or all its
-usable classes are blocked.
+usable classes are blocked. A visit to a terminal whose usable classes were
+all blocked before the visit unlinks it and counts no unplaced burst.
 
 8.4 Round Robin
 ---------------
@@ -607,7 +609,10 @@ PLANS_DROPPED with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. The
 next scan may already have settled those grants, so the terminals lose them,
 and VBDC conservation reads: bytes in = VBDC_GRANTED + VBDC_DROPPED +
 VBDC_DISCARDED + VBDC_CLIPPED + the backlog, counted at a plan start when no
-plan is waiting for emission.
+plan is waiting for emission. Clipping applies to the live backlog, which
+still holds bytes granted by a plan not yet settled. When VBDC_LIMIT is
+lowered below such a backlog, settlement stops at zero, and the bytes it could
+not take are counted both as granted and as clipped.
 
 11 Ordering Outcomes
 ====================

@@ -114,6 +114,73 @@ clean:
 	rm -rf $(BUILD)
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every line of the test list is run in Verilator from one coverage build per
+# set of build options. A line of the other simulator that fails in Verilator
+# is left out of the figures and named in the output.
+COV_BUILD := build/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_JOBS := 2
+COV_MINIMUM := 90
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_REPORT := python3 dv/coverage/report.py --rtl $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) \
+              --cover-file dv/checkers/oc_cover.sv --scope $(TB_TOP).u_dut \
+              --minimum $(COV_MINIMUM) --out $(COV_BUILD)
+
+# One run from its line in runs.txt: name, build folder, test, seed, simulator
+# column, known-issue flag and plusargs
+COV_RUN = run=$$1; dir=$$2; name=$$3; seed=$$4; simulator=$$5; known=$$6; shift 6; \
+  log=$(COV_BUILD)/log/$$run.log; \
+  if [ -x $$dir/V$(TB_TOP) ] && $$dir/V$(TB_TOP) +TEST=$$name +verilator+seed+$$seed \
+       +verilator+rand+reset+2 "$$@" +verilator+coverage+file+$(COV_BUILD)/runs/$$run.dat \
+       < /dev/null > $$log 2>&1; then \
+    echo "counted $$name $$seed ($$simulator line)"; \
+  else \
+    rm -f $(COV_BUILD)/runs/$$run.dat; \
+    if [ "$$simulator" = verilator ] && [ $$known -eq 0 ]; then \
+      touch $(COV_BUILD)/log/$$run.fail; echo "FAIL $$name $$seed ($$log)"; \
+    else echo "not counted $$name $$seed ($$simulator line), fails in Verilator ($$log)"; fi; \
+  fi
+
+.PHONY: coverage
+
+coverage:
+	@rm -rf $(COV_BUILD); mkdir -p $(COV_BUILD)/runs $(COV_BUILD)/log
+	@printf '%s\n' $(RTL) $(MODELS) $(CHECKERS) "-f $(TB_LIST)" > $(COV_BUILD)/sim.f
+	@start=$$(date +%s); status=0; built=" "; index=0; \
+	: > $(COV_BUILD)/runs.txt; \
+	while read -r name simulator seed words; do \
+	  case "$$name" in ""|\#*) continue ;; esac; \
+	  plusargs=""; options=""; known=0; \
+	  for word in $$words; do \
+	    case "$$word" in \
+	      +*) plusargs="$$plusargs $$word" ;; \
+	      -D*|-G*) options="$$options $$word" ;; \
+	      --known-issue) known=1 ;; \
+	    esac; \
+	  done; \
+	  index=$$((index + 1)); \
+	  dir=$(COV_BUILD)/build_$$(echo "$$options" | cksum | cut -d' ' -f1); \
+	  case "$$built" in *" $$dir "*) ;; \
+	    *) built="$$built$$dir "; \
+	       $(VERILATOR_BUILD) $(COV_FLAGS) -f $(COV_BUILD)/sim.f $$options -Mdir $$dir \
+	         < /dev/null > $$dir.log 2>&1 || echo "coverage: build failed, see $$dir.log" ;; \
+	  esac; \
+	  echo "$$(printf '%02d' $$index)_$${name}_$$seed $$dir $$name $$seed $$simulator" \
+	    "$$known$$plusargs" >> $(COV_BUILD)/runs.txt; \
+	done < $(TEST_LIST); \
+	xargs -P $(COV_JOBS) -L 1 sh -c '$(COV_RUN)' run < $(COV_BUILD)/runs.txt; \
+	! ls $(COV_BUILD)/log/*.fail > /dev/null 2>&1 || status=1; \
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/runs/*.dat \
+	  > $(COV_BUILD)/log/merge.log 2>&1 || { cat $(COV_BUILD)/log/merge.log; exit 1; }; \
+	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat \
+	  > $(COV_BUILD)/log/annotate.log 2>&1 || { cat $(COV_BUILD)/log/annotate.log; exit 1; }; \
+	$(COV_REPORT) --merged $(COV_BUILD)/merged.dat --runs $(COV_BUILD)/runs || status=1; \
+	echo "coverage took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 # ASAP7 slow corner with RVT cells. The macro libraries come last because they

@@ -277,3 +277,48 @@ bind oc_out oc_out_checker u_out_checker (
     .vbdc_dropped (events.vbdc_dropped),
     .plan_emitted (events.plan_emitted)
 );
+
+bind oc_top oc_cover u_cover (.*);
+
+// -----------------------------------------------------------------------------
+// Proved properties
+// -----------------------------------------------------------------------------
+bind oc_top oc_formal_props u_formal_props (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .swap_req      (commit.swap_req),
+    .swap_done     (commit.swap_done),
+    .bank_swap     (u_cmd.bank_swap),
+    .commit_pending(u_cmd.commit_pending),
+    .shadow_write  (u_cmd.carrier_we | u_cmd.modcod_we | u_cmd.group_we),
+    .active_bank({
+      tables.carrier_enable,
+      tables.carrier_class,
+      tables.modcod_esn0_req,
+      tables.modcod_payload,
+      tables.modcod_recip,
+      tables.group_guarantee,
+      tables.group_cap,
+      tables.group_weight
+    }),
+    .shadow_bank({
+      u_cmd.u_tables.shadow_carrier_enable,
+      u_cmd.u_tables.shadow_carrier_class,
+      u_cmd.u_tables.shadow_modcod_esn0_req,
+      u_cmd.u_tables.shadow_modcod_payload,
+      u_cmd.u_tables.shadow_modcod_recip,
+      u_cmd.u_tables.shadow_group_guarantee,
+      u_cmd.u_tables.shadow_group_cap,
+      u_cmd.u_tables.shadow_group_weight
+    }),
+    .epoch         (tables.epoch),
+    .init_done     (termcmd.init_done),
+    .term_req_valid(termcmd.req_valid),
+    .term_req_ready(termcmd.req_ready),
+    .term_rsp_valid(termcmd.rsp_valid),
+    .req_valid     (burst.req_valid),
+    .req_ready     (burst.req_ready),
+    .req           (burst.req),
+    .rsp_valid     (burst.rsp_valid),
+    .rsp           (burst.rsp)
+);

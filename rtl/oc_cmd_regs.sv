@@ -281,6 +281,16 @@ module oc_cmd_regs
   // Plan activity
   // ---------------------------------------------------------------------------
   logic plan_active;
+  logic hold_q;
+
+  // Hold is registered here so that it rises in the same cycle as plan_active.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,7 +339,7 @@ module oc_cmd_regs
   assign status_fields = '{
           reserved: '0,
           commit_pending: commit_pending,
-          hold: hold,
+          hold: hold_q,
           plan_active: plan_active,
           time_valid: time_valid,
           init_done: init_done

@@ -174,6 +174,7 @@ class oc_ref_model;
       RegFcaMax: data = 32'(fca_max);
       RegVbdcLimit: data = 32'(vbdc_limit);
       RegEpoch: data = 32'(epoch);
+      RegCmdPush: data = '0;
       RegStatus, RegIrqStatus, RegCmdFree, RegResp, RegRespCount, RegCurrentSf,
       RegNextTarget, RegCommitSf:
       known = 1'b0;

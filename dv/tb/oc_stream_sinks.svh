@@ -54,6 +54,12 @@ class oc_plan_sink;
   sf_t                              hold_sf;
   int unsigned                      late_offers;
 
+  // Stall held on the last beat of one plan
+  bit                               last_stall_armed;
+  sf_t                              last_stall_sf;
+  int unsigned                      last_stall_cycles;
+  int unsigned                      last_beat_waited;
+
   logic                             last_valid;
   logic                             last_ready;
   logic                             last_end;
@@ -79,6 +85,9 @@ class oc_plan_sink;
       end else begin
         if (vif.tvalid === 1'b1 && !(last_valid && !last_ready)) note_offer();
         check_stable();
+        if (vif.tvalid && !vif.tready && vif.tlast && current != null &&
+            last_stall_cycles != 0 && current.sf == last_stall_sf)
+          last_beat_waited++;
         if (vif.tvalid && vif.tready) take(vif.tdata, vif.tlast);
       end
       vif.tready <= ready.next();
@@ -94,6 +103,15 @@ class oc_plan_sink;
   function void release_hold();
     hold_armed = 1'b0;
     ready.held = 1'b0;
+  endfunction
+
+  // Holds tready low for this many cycles once the last beat of plan sf is
+  // next. The plan must carry at least one record.
+  function void stall_last_beat(sf_t sf, int unsigned cycles);
+    last_stall_armed  = 1'b1;
+    last_stall_sf     = sf;
+    last_stall_cycles = cycles;
+    last_beat_waited  = 0;
   endfunction
 
   // Hub time when a beat is first offered. A plan header must be offered
@@ -191,6 +209,11 @@ class oc_plan_sink;
     endcase
 
     if (current == null) return;
+    if (last_stall_armed && current.sf == last_stall_sf && !last &&
+        current.entries.size() + 1 == current.records) begin
+      ready.stall_left = last_stall_cycles;
+      last_stall_armed = 1'b0;
+    end
     if (last) begin
       if (current.entries.size() != current.records)
         tb_error("plan", $sformatf(

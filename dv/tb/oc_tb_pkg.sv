@@ -24,5 +24,6 @@ package oc_tb_pkg;
   `include "oc_tests_tables.svh"
   `include "oc_tests_timing.svh"
   `include "oc_tests_demand.svh"
+  `include "oc_tests_corner.svh"
   `include "oc_test_select.svh"
 endpackage

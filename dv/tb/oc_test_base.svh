@@ -48,6 +48,13 @@ class oc_test;
       env.oc_stage_modcod(m, -40 + 24 * int'(m), 120 + 68 * m);
   endtask
 
+  // Ladder entries staged again with the same values. Each waits for its
+  // reciprocal, about 20 cycles, so a run of them keeps the queue busy.
+  task restage_ladder(int unsigned count);
+    for (int unsigned m = 0; m < count; m++)
+      env.oc_stage_modcod(m, -40 + 24 * int'(m), 120 + 68 * m);
+  endtask
+
   task stage_random_carriers(int unsigned count);
     for (int unsigned c = 0; c < count; c++) env.oc_stage_carrier(c, urand_range(0, 5), 1'b1);
     trim_capacity();
@@ -166,6 +173,17 @@ class oc_test;
     end
     return pairs;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycles around a superframe boundary
+  // ---------------------------------------------------------------------------
+  function longint unsigned next_boundary();
+    return env.sys.cycle + env.hub.cycles_to_boundary();
+  endfunction
+
+  task wait_cycle(longint unsigned cycle);
+    while (env.sys.cycle < cycle) @(posedge env.sys.clk);
+  endtask
 
   task read_count(counter_e index, output longint unsigned value);
     logic [31:0] data;

@@ -129,6 +129,42 @@ task automatic run_test(oc_env env);
       oc_test_hold_commands t = new(env);
       test = t;
     end
+    "register_edges": begin
+      oc_test_register_edges t = new(env);
+      test = t;
+    end
+    "status_bits": begin
+      oc_test_status_bits t = new(env);
+      test = t;
+    end
+    "capacity": begin
+      oc_test_capacity t = new(env);
+      test = t;
+    end
+    "early_logon": begin
+      oc_test_early_logon t = new(env);
+      test = t;
+    end
+    "lead_change": begin
+      oc_test_lead_change t = new(env);
+      test = t;
+    end
+    "abort_cra": begin
+      oc_test_abort_cra t = new(env);
+      test = t;
+    end
+    "drain_commands": begin
+      oc_test_drain_commands t = new(env);
+      test = t;
+    end
+    "reset_in_plan": begin
+      oc_test_reset_in_plan t = new(env);
+      test = t;
+    end
+    "realign_drain": begin
+      oc_test_realign_drain t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

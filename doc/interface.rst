@@ -466,8 +466,10 @@ plan. A burst that fits in no class is counted as unplaced in its category.
 In the CRA pass every remaining CRA burst of a terminal whose classes are all
 blocked is counted as unplaced. In the other passes a terminal is unlinked
 from the list being walked when its demand of that pass is met or all its
-usable classes are blocked. A visit to a terminal whose usable classes were
-all blocked before the visit unlinks it and counts no unplaced burst.
+usable classes from its preferred class up are blocked. A visit to a terminal
+whose usable classes were all blocked before the visit unlinks it and counts
+no unplaced burst. A class with no free slot left counts as blocked without a
+search. FCA_MAX is taken at the start of the computation.
 
 8.4 Round Robin
 ---------------
@@ -476,11 +478,14 @@ A list is walked from its cursor. At plan start the cursor of each of a
 group's lists is the first member whose tid is at or after the group's
 persistent pointer for that list. A cursor carries over from the guarantee
 pass to the weighted pass of the same list. When a plan finishes complete,
-each pointer becomes the tid of the member after the last member that was
-granted a burst from that list, and stays unchanged when none was.
+each pointer becomes the tid of the member that the walk moved to after the
+last member granted a burst from that list, and stays unchanged when none
+was.
 
 A guarantee pass serves groups 0 to 31 in turn, and each group until its total
-reaches ``min(guarantee, cap)`` or its list is empty.
+reaches ``min(guarantee, cap)`` or its list is empty. A guarantee pass goes on
+when every class is full, and each member it visits then counts one unplaced
+burst and is unlinked.
 
 A weighted pass runs rounds over the groups. It starts each plan at its own
 persistent start group. In a round, each group with weight above 0, a
@@ -488,7 +493,8 @@ non-empty list and a total below its cap has its deficit raised by its weight
 and is then visited while its deficit is at least 1, its list is not empty and
 its total is below its cap. A visit that places a burst costs one unit of
 deficit and a visit that places nothing costs none. A deficit is cleared when
-its list empties. The pass ends when no group can be served, when every class
+its list empties, in the guarantee pass of that list as well as in the
+weighted pass. A deficit is a 16-bit count that saturates at 65,535. The pass ends when no group can be served, when every class
 has no free slot, or after a full round that neither places nor unlinks
 anything. The start group of the next plan's pass is then the group after the
 last group visited, and the deficits are kept. A group with weight 0 takes no

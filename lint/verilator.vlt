@@ -16,13 +16,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/oc_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*oc_plan_ctrl_if.sv" -match "*'abort'*"
 
 // -----------------------------------------------------------------------------
-// Fields for the later allocation passes
+// Fields read by the checkers only
 // -----------------------------------------------------------------------------
-// The group tables, FCA_MAX (cfg[31:24]) and the demand payloads feed the
-// RBDC, VBDC and FCA passes, which this build does not contain.
-lint_off -rule UNUSEDSIGNAL -file "*oc_tables_if.sv" -match "*'group_*"
-lint_off -rule UNUSEDSIGNAL -file "*oc_tables_if.sv" -match "*'cfg'?31:24?*"
-
 // The allocator takes the tid from its own scan order and the placement
 // result carries the carrier and start for the plan buffer only.
 lint_off -rule UNUSEDSIGNAL -file "*oc_scan_if.sv" -match "*'dem'?164:152,145,111:40?*"

@@ -26,6 +26,7 @@ module oc_alloc
     PhaseIdle,
     PhaseScan,
     PhaseCra,
+    PhasePasses,
     PhaseFinish
   } phase_e;
 
@@ -46,6 +47,10 @@ module oc_alloc
   logic scan_done;
   logic cra_start;
   logic cra_done;
+  logic passes_start;
+  logic passes_done;
+  logic commit;
+  burst_count_t fca_max;
 
   assign scan_start = (phase == PhaseIdle) && plan.compute;
 
@@ -61,8 +66,11 @@ module oc_alloc
       seed_enable   <= 1'b0;
       seed_from_cra <= 1'b0;
       cra_start     <= 1'b0;
+      passes_start  <= 1'b0;
+      fca_max       <= '0;
     end else begin
-      cra_start <= 1'b0;
+      cra_start    <= 1'b0;
+      passes_start <= 1'b0;
       if (phase != PhaseIdle && plan.abort) begin
         abort_seen <= 1'b1;
       end
@@ -78,6 +86,7 @@ module oc_alloc
             settle_enable <= prev_valid && !prev_cra_only;
             seed_enable   <= prev_valid && (plan.target == prev_target + 1'b1);
             seed_from_cra <= prev_cra_only;
+            fca_max       <= tables.cfg.fca_max;
           end
         end
 
@@ -88,8 +97,20 @@ module oc_alloc
           end
         end
 
+        // An abort that came before the end of the CRA pass skips the rest
         PhaseCra: begin
           if (cra_done) begin
+            if (abort_seen || plan.abort) begin
+              phase <= PhaseFinish;
+            end else begin
+              phase        <= PhasePasses;
+              passes_start <= 1'b1;
+            end
+          end
+        end
+
+        PhasePasses: begin
+          if (passes_done) begin
             phase <= PhaseFinish;
           end
         end
@@ -110,6 +131,7 @@ module oc_alloc
   assign plan.cra_done      = cra_done;
   assign plan.done          = (phase == PhaseFinish);
   assign plan.done_cra_only = (phase == PhaseFinish) && abort_seen;
+  assign commit             = (phase == PhaseFinish) && !abort_seen;
 
   // ---------------------------------------------------------------------------
   // Demand table
@@ -130,18 +152,32 @@ module oc_alloc
   addr_t         cra_entry_addr;
   demand_entry_t cra_entry_wdata;
 
+  logic          pass_entry_en;
+  logic          pass_entry_we;
+  addr_t         pass_entry_addr;
+  demand_entry_t pass_entry_wdata;
+
   always_comb begin
-    if (phase == PhaseScan) begin
-      entry_en    = scan_entry_en;
-      entry_we    = scan_entry_we;
-      entry_addr  = scan_entry_addr;
-      entry_wdata = scan_entry_wdata;
-    end else begin
-      entry_en    = cra_entry_en;
-      entry_we    = cra_entry_we;
-      entry_addr  = cra_entry_addr;
-      entry_wdata = cra_entry_wdata;
-    end
+    case (phase)
+      PhaseScan: begin
+        entry_en    = scan_entry_en;
+        entry_we    = scan_entry_we;
+        entry_addr  = scan_entry_addr;
+        entry_wdata = scan_entry_wdata;
+      end
+      PhasePasses: begin
+        entry_en    = pass_entry_en;
+        entry_we    = pass_entry_we;
+        entry_addr  = pass_entry_addr;
+        entry_wdata = pass_entry_wdata;
+      end
+      default: begin
+        entry_en    = cra_entry_en;
+        entry_we    = cra_entry_we;
+        entry_addr  = cra_entry_addr;
+        entry_wdata = cra_entry_wdata;
+      end
+    endcase
   end
 
   oc_ram_1rw #(
@@ -159,14 +195,50 @@ module oc_alloc
   // ---------------------------------------------------------------------------
   // List pointers
   // ---------------------------------------------------------------------------
+  logic  [NumLists-1:0] next_en;
   logic  [NumLists-1:0] next_we;
   addr_t [NumLists-1:0] next_addr;
   addr_t [NumLists-1:0] next_wdata;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The pointers are written by the scan and are not read back yet.
   addr_t [NumLists-1:0] next_rdata;
-  // verilator lint_on UNUSEDSIGNAL
+
+  logic  [NumLists-1:0] scan_next_we;
+  addr_t [NumLists-1:0] scan_next_addr;
+  addr_t [NumLists-1:0] scan_next_wdata;
+
+  pass_e                pass;
+  list_e                pass_list_sel;
+  logic                 pass_next_en;
+  logic                 pass_next_we;
+  addr_t                pass_next_addr;
+  addr_t                pass_next_wdata;
+  addr_t                pass_next_rdata;
+
+  assign pass_list_sel = pass_list(pass);
+
+  always_comb begin
+    pass_next_rdata = next_rdata[ListAll];
+    for (int list = 0; list < NumLists; list++) begin
+      if (pass_list_sel == list_e'(list)) begin
+        pass_next_rdata = next_rdata[list];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int list = 0; list < NumLists; list++) begin
+      if (phase == PhasePasses) begin
+        next_en[list]    = pass_next_en && (pass_list_sel == list_e'(list));
+        next_we[list]    = pass_next_we;
+        next_addr[list]  = pass_next_addr;
+        next_wdata[list] = pass_next_wdata;
+      end else begin
+        next_en[list]    = scan_next_we[list];
+        next_we[list]    = scan_next_we[list];
+        next_addr[list]  = scan_next_addr[list];
+        next_wdata[list] = scan_next_wdata[list];
+      end
+    end
+  end
 
   for (genvar list = 0; list < NumLists; list++) begin : g_next
     oc_ram_1rw #(
@@ -174,13 +246,90 @@ module oc_alloc
         .Width(AddrW)
     ) u_next (
         .clk  (clk),
-        .en   (next_we[list]),
+        .en   (next_en[list]),
         .we   (next_we[list]),
         .addr (next_addr[list]),
         .wdata(next_wdata[list]),
         .rdata(next_rdata[list])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Group state
+  // ---------------------------------------------------------------------------
+  logic                        insert;
+  addr_t                       insert_tid;
+  group_t                      insert_group;
+  logic        [ NumLists-1:0] insert_member;
+
+  logic                        cra_placed;
+  group_t                      cra_placed_group;
+  class_t                      cra_placed_class;
+  logic                        pass_placed;
+  class_t                      pass_placed_class;
+
+  group_t                      group;
+  addr_t                       cursor;
+  addr_t                       pred;
+  logic                        nonempty;
+  logic                        under_limit;
+  logic                        under_cap;
+  logic        [NumGroups-1:0] eligible;
+  logic                        credit;
+  logic                        credit_spare;
+  group_t                      start_group;
+  class_mask_t                 full;
+  logic                        step;
+  addr_t                       step_cursor;
+  addr_t                       step_pred;
+  logic                        step_empty;
+  logic                        step_granted;
+  logic                        raise;
+  logic                        consume;
+  logic                        clear;
+  logic                        start_set;
+  group_t                      start_value;
+
+  oc_alloc_drr #(
+      .Terminals(Terminals)
+  ) u_drr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .begin_plan   (scan_start),
+      .load_free    (cra_start),
+      .commit       (commit),
+      .tables       (tables),
+      .insert       (insert),
+      .insert_tid   (insert_tid),
+      .insert_group (insert_group),
+      .insert_member(insert_member),
+      .placed       (cra_placed || pass_placed),
+      .placed_group (cra_placed ? cra_placed_group : group),
+      .placed_class (cra_placed ? cra_placed_class : pass_placed_class),
+      .full         (full),
+      .list         (pass_list_sel),
+      .group        (group),
+      .weighted     (pass_weighted(pass)),
+      .cursor       (cursor),
+      .pred         (pred),
+      .nonempty     (nonempty),
+      .under_limit  (under_limit),
+      .under_cap    (under_cap),
+      .eligible     (eligible),
+      .credit       (credit),
+      .credit_spare (credit_spare),
+      .start_group  (start_group),
+      .step         (step),
+      .step_cursor  (step_cursor),
+      .step_pred    (step_pred),
+      .step_empty   (step_empty),
+      .step_granted (step_granted),
+      .raise        (raise),
+      .consume      (consume),
+      .clear        (clear),
+      .start_set    (start_set),
+      .start_value  (start_value)
+  );
 
   // ---------------------------------------------------------------------------
   // Scan
@@ -203,10 +352,31 @@ module oc_alloc
       .prev_granted (entry_rdata.vbdc_granted),
       .prev_edge_cra(entry_rdata.edge_cra),
       .prev_edge_all(entry_rdata.edge_all),
-      .next_we      (next_we),
-      .next_addr    (next_addr),
-      .next_wdata   (next_wdata)
+      .next_we      (scan_next_we),
+      .next_addr    (scan_next_addr),
+      .next_wdata   (scan_next_wdata),
+      .insert       (insert),
+      .insert_tid   (insert_tid),
+      .insert_group (insert_group),
+      .insert_member(insert_member)
   );
+
+  // ---------------------------------------------------------------------------
+  // Burst requests
+  // ---------------------------------------------------------------------------
+  oc_burst_if cra_burst ();
+  oc_burst_if pass_burst ();
+
+  assign burst.req_valid = cra_burst.req_valid || pass_burst.req_valid;
+  assign burst.req = (phase == PhasePasses) ? pass_burst.req : cra_burst.req;
+
+  assign cra_burst.req_ready = burst.req_ready && (phase == PhaseCra);
+  assign cra_burst.rsp_valid = burst.rsp_valid && (phase == PhaseCra);
+  assign cra_burst.rsp = burst.rsp;
+
+  assign pass_burst.req_ready = burst.req_ready && (phase == PhasePasses);
+  assign pass_burst.rsp_valid = burst.rsp_valid && (phase == PhasePasses);
+  assign pass_burst.rsp = burst.rsp;
 
   // ---------------------------------------------------------------------------
   // CRA pass
@@ -216,22 +386,81 @@ module oc_alloc
   oc_alloc_cra #(
       .Terminals(Terminals)
   ) u_cra (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (cra_start),
-      .done       (cra_done),
-      .burst      (burst),
-      .unplaced   (cra_unplaced),
-      .entry_en   (cra_entry_en),
-      .entry_we   (cra_entry_we),
-      .entry_addr (cra_entry_addr),
-      .entry_wdata(cra_entry_wdata),
-      .entry_rdata(entry_rdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (cra_start),
+      .done        (cra_done),
+      .burst       (cra_burst.alloc),
+      .placed      (cra_placed),
+      .placed_group(cra_placed_group),
+      .placed_class(cra_placed_class),
+      .unplaced    (cra_unplaced),
+      .entry_en    (cra_entry_en),
+      .entry_we    (cra_entry_we),
+      .entry_addr  (cra_entry_addr),
+      .entry_wdata (cra_entry_wdata),
+      .entry_rdata (entry_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RBDC, VBDC and FCA passes
+  // ---------------------------------------------------------------------------
+  logic pass_unplaced;
+
+  oc_alloc_pass #(
+      .Terminals(Terminals)
+  ) u_pass (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (passes_start),
+      .abort_plan  (abort_seen || plan.abort),
+      .fca_max     (fca_max),
+      .done        (passes_done),
+      .pass        (pass),
+      .burst       (pass_burst.alloc),
+      .payloads    (tables.modcod_payload),
+      .placed      (pass_placed),
+      .placed_class(pass_placed_class),
+      .unplaced    (pass_unplaced),
+      .entry_en    (pass_entry_en),
+      .entry_we    (pass_entry_we),
+      .entry_addr  (pass_entry_addr),
+      .entry_wdata (pass_entry_wdata),
+      .entry_rdata (entry_rdata),
+      .next_en     (pass_next_en),
+      .next_we     (pass_next_we),
+      .next_addr   (pass_next_addr),
+      .next_wdata  (pass_next_wdata),
+      .next_rdata  (pass_next_rdata),
+      .group       (group),
+      .cursor      (cursor),
+      .pred        (pred),
+      .nonempty    (nonempty),
+      .under_limit (under_limit),
+      .under_cap   (under_cap),
+      .eligible    (eligible),
+      .credit      (credit),
+      .credit_spare(credit_spare),
+      .start_group (start_group),
+      .full        (full),
+      .step        (step),
+      .step_cursor (step_cursor),
+      .step_pred   (step_pred),
+      .step_empty  (step_empty),
+      .step_granted(step_granted),
+      .raise       (raise),
+      .consume     (consume),
+      .clear       (clear),
+      .start_set   (start_set),
+      .start_value (start_value)
   );
 
   always_comb begin
     events.unplaced         = '0;
     events.unplaced[CatCra] = cra_unplaced;
+    if (pass_unplaced) begin
+      events.unplaced[pass_category(pass)] = 1'b1;
+    end
   end
 
 endmodule

@@ -18,8 +18,11 @@ module oc_alloc_cra
 
     oc_burst_if.alloc burst,
 
-    // Unplaced bursts, one pulse each
-    output logic unplaced,
+    // Placements, and unplaced bursts one pulse each
+    output logic   placed,
+    output group_t placed_group,
+    output class_t placed_class,
+    output logic   unplaced,
 
     // Demand table port
     output logic                      entry_en,
@@ -274,6 +277,10 @@ module oc_alloc_cra
       entry <= entry_next;
     end
   end
+
+  assign placed       = fit;
+  assign placed_group = entry.group;
+  assign placed_class = held_req.burst_class;
 
   // ---------------------------------------------------------------------------
   // Writeback and unplaced count

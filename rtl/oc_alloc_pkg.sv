@@ -1,5 +1,5 @@
 // =============================================================================
-// oc_alloc_pkg.sv : demand entry layout and CRA spacing table
+// oc_alloc_pkg.sv : demand entry, pass types and CRA spacing
 // =============================================================================
 
 package oc_alloc_pkg;
@@ -41,6 +41,65 @@ package oc_alloc_pkg;
   } list_e;
 
   localparam int unsigned NumLists = 3;
+
+  // ---------------------------------------------------------------------------
+  // Passes
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    PassIdle          = 3'd0,
+    PassCra           = 3'd1,
+    PassRbdcGuarantee = 3'd2,
+    PassVbdcGuarantee = 3'd3,
+    PassRbdcWeighted  = 3'd4,
+    PassVbdcWeighted  = 3'd5,
+    PassFca           = 3'd6
+  } pass_e;
+
+  // Round-robin state is kept for each weighted pass
+  typedef enum logic [1:0] {
+    WeightedRbdc = 2'd0,
+    WeightedVbdc = 2'd1,
+    WeightedFca  = 2'd2
+  } weighted_e;
+
+  localparam int unsigned NumWeighted = 3;
+
+  // Deficits saturate at the top of this width
+  localparam int unsigned DeficitW = 16;
+  localparam int unsigned FreeW = 15;
+
+  typedef logic [DeficitW-1:0] deficit_t;
+  typedef logic [FreeW-1:0] free_t;
+
+  function automatic list_e pass_list(pass_e pass);
+    case (pass)
+      PassRbdcGuarantee, PassRbdcWeighted: return ListRbdc;
+      PassVbdcGuarantee, PassVbdcWeighted: return ListVbdc;
+      default:                             return ListAll;
+    endcase
+  endfunction
+
+  function automatic category_e pass_category(pass_e pass);
+    case (pass)
+      PassCra:                             return CatCra;
+      PassRbdcGuarantee, PassRbdcWeighted: return CatRbdc;
+      PassVbdcGuarantee, PassVbdcWeighted: return CatVbdc;
+      default:                             return CatFca;
+    endcase
+  endfunction
+
+  // The guarantee passes walk the lists of the weighted passes too
+  function automatic weighted_e pass_weighted(pass_e pass);
+    case (pass)
+      PassRbdcGuarantee, PassRbdcWeighted: return WeightedRbdc;
+      PassVbdcGuarantee, PassVbdcWeighted: return WeightedVbdc;
+      default:                             return WeightedFca;
+    endcase
+  endfunction
+
+  function automatic logic pass_is_weighted(pass_e pass);
+    return pass inside {PassRbdcWeighted, PassVbdcWeighted, PassFca};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // CRA spacing
@@ -94,6 +153,14 @@ package oc_alloc_pkg;
       if (k == class_t'(index)) begin
         result = modcods[index];
       end
+    end
+    return result;
+  endfunction
+
+  function automatic class_mask_t classes_below(class_t limit);
+    class_mask_t result;
+    for (int k = 0; k < NumClasses; k++) begin
+      result[k] = (class_t'(k) < limit);
     end
     return result;
   endfunction

@@ -34,7 +34,13 @@ module oc_alloc_scan
     // List pointer writes
     output logic [NumLists-1:0]            next_we,
     output logic [NumLists-1:0][AddrW-1:0] next_addr,
-    output logic [NumLists-1:0][AddrW-1:0] next_wdata
+    output logic [NumLists-1:0][AddrW-1:0] next_wdata,
+
+    // List inserts
+    output logic                  insert,
+    output logic   [   AddrW-1:0] insert_tid,
+    output group_t                insert_group,
+    output logic   [NumLists-1:0] insert_member
 );
 
   localparam int unsigned ReqDepth = 2;
@@ -274,6 +280,11 @@ module oc_alloc_scan
       end
     end
   end
+
+  assign insert        = write_grant;
+  assign insert_tid    = write_tid;
+  assign insert_group  = stage_group;
+  assign insert_member = member;
 
   // ---------------------------------------------------------------------------
   // Scan sequence

@@ -4,8 +4,10 @@
 
 module oc_alloc_checker
   import oc_pkg::*;
+  import oc_alloc_pkg::*;
 #(
-    parameter int unsigned Terminals = NumTerminals
+    parameter int unsigned Terminals = NumTerminals,
+    parameter bit          Probes    = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +36,14 @@ module oc_alloc_checker
     input burst_rsp_t rsp,
 
     // Events
-    input logic [3:0] unplaced
+    input logic [3:0] unplaced,
+
+    // Probes inside the unit, connected when Probes is set
+    input pass_e       pass = PassIdle,
+    input logic        visit = 1'b0,
+    input logic        visit_placed = 1'b0,
+    input logic        visit_unlinked = 1'b0,
+    input class_mask_t full = '0
 );
 
   localparam int unsigned TidCountW = $clog2(Terminals + 1);
@@ -154,9 +163,11 @@ module oc_alloc_checker
       scan_req_valid |-> scan_req.tid == tid_t'(reqs_left) - tid_t'(1))
   else $error("scan request for tid %0d, %0d left", $sampled(scan_req.tid), $sampled(reqs_left));
 
+  // The held checks sample the reset in the antecedent as well, because a
+  // reset of one cycle is released again before disable iff looks at it.
   a_scan_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_req_valid && !scan_req_ready |=> scan_req_valid && $stable(
+      rst_n && scan_req_valid && !scan_req_ready |=> scan_req_valid && $stable(
       scan_req
   ))
   else $error("scan request changed before it was taken");
@@ -189,7 +200,7 @@ module oc_alloc_checker
 
   a_burst_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_req_valid && !burst_req_ready |=> burst_req_valid && $stable(
+      rst_n && burst_req_valid && !burst_req_ready |=> burst_req_valid && $stable(
       burst_req
   ))
   else $error("burst request changed before it was taken");
@@ -252,6 +263,178 @@ module oc_alloc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cra_done || done |-> outstanding == '0 && !burst_req_valid)
   else $error("pass ended with a burst request open");
+
+  // ---------------------------------------------------------------------------
+  // Pass order seen in burst categories
+  // ---------------------------------------------------------------------------
+  // The passes after CRA ask for RBDC, VBDC, RBDC, VBDC and FCA bursts in
+  // that order, so a category may only repeat or move forward in the list.
+  localparam int unsigned NumStages = 5;
+  localparam category_e StageCategory[NumStages] = '{CatRbdc, CatVbdc, CatRbdc, CatVbdc, CatFca};
+
+  typedef logic [2:0] stage_t;
+
+  stage_t stage;
+  stage_t stage_next;
+  logic   stage_found;
+
+  always_comb begin
+    stage_next  = stage;
+    stage_found = 1'b0;
+    for (int index = NumStages - 1; index >= 0; index--) begin
+      if (stage_t'(index) >= stage && StageCategory[index] == burst_req.category) begin
+        stage_next  = stage_t'(index);
+        stage_found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || compute) begin
+      stage <= '0;
+    end else if (burst_take && step == StepPasses) begin
+      stage <= stage_next;
+    end
+  end
+
+  a_category_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_take && step == StepPasses |-> stage_found)
+  else
+    $error(
+        "category %0d burst after pass stage %0d", $sampled(burst_req.category), $sampled(stage)
+    );
+
+  a_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_take |-> outstanding == '0 || (outstanding == 1 && rsp_valid))
+  else $error("burst request taken while one is open");
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  // After an abort in the passes only the request already offered may be
+  // taken, and the plan ends as soon as the placer has answered.
+  localparam int unsigned AbortLimit = 8;
+
+  logic [3:0] abort_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || step != StepPasses || !abort_seen || outstanding != '0 || burst_req_valid) begin
+      abort_wait <= '0;
+    end else begin
+      abort_wait <= abort_wait + 1'b1;
+    end
+  end
+
+  a_abort_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && step == StepPasses && abort_seen && !burst_req_valid |=> !burst_req_valid)
+  else $error("burst request offered after the abort");
+
+  a_abort_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_wait < 4'(AbortLimit))
+  else $error("plan still running %0d cycles after an abort", AbortLimit);
+
+  // ---------------------------------------------------------------------------
+  // Passes inside the unit
+  // ---------------------------------------------------------------------------
+  localparam int unsigned VisitLimit = NumSlots + 3 * Terminals;
+  localparam int unsigned FullLimit = 8;
+
+  function automatic pass_e pass_after(pass_e current);
+    case (current)
+      PassIdle:          return PassRbdcGuarantee;
+      PassRbdcGuarantee: return PassVbdcGuarantee;
+      PassVbdcGuarantee: return PassRbdcWeighted;
+      PassRbdcWeighted:  return PassVbdcWeighted;
+      PassVbdcWeighted:  return PassFca;
+      default:           return PassIdle;
+    endcase
+  endfunction
+
+  pass_e                            pass_past;
+  logic                             fca_left;
+  logic  [$clog2(VisitLimit+2)-1:0] visits;
+  logic  [                     3:0] full_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_past <= PassIdle;
+      fca_left  <= 1'b0;
+      visits    <= '0;
+      full_wait <= '0;
+    end else begin
+      pass_past <= pass;
+      if (compute) begin
+        fca_left <= 1'b0;
+        visits   <= '0;
+      end else begin
+        if (pass_past == PassFca && pass == PassIdle) fca_left <= 1'b1;
+        if (visit) visits <= visits + 1'b1;
+      end
+      if (pass_is_weighted(
+              pass
+          ) && pass == pass_past && full == '1 && outstanding == '0 && !burst_req_valid) begin
+        full_wait <= full_wait + 1'b1;
+      end else begin
+        full_wait <= '0;
+      end
+    end
+  end
+
+  if (Probes) begin : g_probes
+    a_pass_order :
+    assert property (@(posedge clk) disable iff (!rst_n) pass != pass_past |-> pass == pass_after(
+        pass_past
+    ) || (pass == PassIdle && abort_seen))
+    else $error("pass %0d follows pass %0d", $sampled(pass), $sampled(pass_past));
+
+    a_pass_step :
+    assert property (@(posedge clk) disable iff (!rst_n) pass != PassIdle |-> step == StepPasses)
+    else $error("pass %0d outside the passes", $sampled(pass));
+
+    a_pass_category :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        burst_req_valid && step == StepPasses |-> burst_req.category == pass_category(
+        pass
+    ))
+    else $error("category %0d burst in pass %0d", $sampled(burst_req.category), $sampled(pass));
+
+    a_unplaced_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (unplaced & ~(4'b0001 << CatCra)) != '0 |-> unplaced == (4'b0001 << pass_category(
+        pass
+    )))
+    else $error("unplaced burst of another category in pass %0d", $sampled(pass));
+
+    a_complete_plan :
+    assert property (@(posedge clk) disable iff (!rst_n) done && !done_cra_only |-> fca_left)
+    else $error("complete plan before the end of the FCA pass");
+
+    // Every visit places or unlinks, which bounds the visits of a plan and
+    // rules out a weighted round that does neither
+    a_visit_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) visit |-> visit_placed || visit_unlinked)
+    else $error("visit that neither placed nor unlinked");
+
+    a_visit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) visits <= ($bits(visits))'(VisitLimit))
+    else $error("more than %0d visits in a plan", VisitLimit);
+
+    a_visit_step :
+    assert property (@(posedge clk) disable iff (!rst_n) visit |-> pass != PassIdle)
+    else $error("visit outside the passes");
+
+    a_full_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        burst_take && burst_req.category != CatCra |-> !full[burst_req.burst_class])
+    else $error("burst request for full class %0d", $sampled(burst_req.burst_class));
+
+    a_full_ends :
+    assert property (@(posedge clk) disable iff (!rst_n) full_wait < 4'(FullLimit))
+    else $error("weighted pass still running %0d cycles after every class filled", FullLimit);
+  end
 
   // ---------------------------------------------------------------------------
   // Events

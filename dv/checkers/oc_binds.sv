@@ -226,7 +226,8 @@ bind oc_mcs oc_mcs_checker u_mcs_checker (
 );
 
 bind oc_alloc oc_alloc_checker #(
-    .Terminals(Terminals)
+    .Terminals(Terminals),
+    .Probes   (1'b1)
 ) u_alloc_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -247,7 +248,12 @@ bind oc_alloc oc_alloc_checker #(
     .burst_req      (burst.req),
     .rsp_valid      (burst.rsp_valid),
     .rsp            (burst.rsp),
-    .unplaced       (events.unplaced)
+    .unplaced       (events.unplaced),
+    .pass           (u_pass.pass),
+    .visit          (u_pass.visit),
+    .visit_placed   (u_pass.visit_placed),
+    .visit_unlinked (u_pass.visit_unlink),
+    .full           (u_drr.full)
 );
 
 // The plan buffer writes are taken one cycle late, where write_bank is valid

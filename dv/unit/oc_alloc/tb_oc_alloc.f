@@ -10,6 +10,8 @@ rtl/oc_ram_1rw.sv
 rtl/oc_ram_1rw_tiled.sv
 rtl/oc_alloc_scan.sv
 rtl/oc_alloc_cra.sv
+rtl/oc_alloc_drr.sv
+rtl/oc_alloc_pass.sv
 rtl/oc_alloc.sv
 dv/checkers/oc_alloc_checker.sv
 dv/unit/oc_alloc/oc_alloc_tb_pkg.sv

@@ -11,19 +11,21 @@ module tb_oc_alloc
 );
 
   localparam int unsigned AddrW = $clog2(Terminals);
-  localparam longint unsigned PlanTimeout = 1600 * Terminals;
+  localparam longint unsigned PlanTimeout = 3200 * Terminals;
 
   typedef enum int {
     AbortNone,
     AbortCompute,
     AbortScan,
-    AbortCra
+    AbortCra,
+    AbortPass
   } abort_e;
 
   typedef enum int {
     ResetNone,
     ResetScan,
-    ResetCra
+    ResetCra,
+    ResetPasses
   } reset_e;
 
   typedef struct {
@@ -52,6 +54,19 @@ module tb_oc_alloc
       edge_percent: 25
   };
 
+  localparam knobs_t SteadyKnobs = '{
+      req_ready_percent: 100,
+      dem_latency_min: 3,
+      dem_latency_max: 3,
+      dem_gap_percent: 0,
+      place_latency_min: 4,
+      place_latency_max: 4,
+      place_ready_percent: 100,
+      miss_percent: 0,
+      full_percent: 0,
+      edge_percent: 25
+  };
+
   // ---------------------------------------------------------------------------
   // Clock, reset and unit under test
   // ---------------------------------------------------------------------------
@@ -72,17 +87,6 @@ module tb_oc_alloc
   oc_tables_if tables ();
   oc_event_if events ();
 
-  assign tables.carrier_enable  = '0;
-  assign tables.carrier_class   = '0;
-  assign tables.modcod_esn0_req = '0;
-  assign tables.modcod_payload  = '0;
-  assign tables.modcod_recip    = '0;
-  assign tables.group_guarantee = '0;
-  assign tables.group_cap       = '0;
-  assign tables.group_weight    = '0;
-  assign tables.epoch           = '0;
-  assign tables.cfg             = '0;
-
   oc_alloc #(
       .Terminals(Terminals)
   ) u_dut (
@@ -96,7 +100,8 @@ module tb_oc_alloc
   );
 
   bind oc_alloc oc_alloc_checker #(
-      .Terminals(Terminals)
+      .Terminals(Terminals),
+      .Probes   (1'b1)
   ) u_checker (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -117,22 +122,29 @@ module tb_oc_alloc
       .burst_req      (burst.req),
       .rsp_valid      (burst.rsp_valid),
       .rsp            (burst.rsp),
-      .unplaced       (events.unplaced)
+      .unplaced       (events.unplaced),
+      .pass           (u_pass.pass),
+      .visit          (u_pass.visit),
+      .visit_placed   (u_pass.visit_placed),
+      .visit_unlinked (u_pass.visit_unlink),
+      .full           (u_drr.full)
   );
 
   // ---------------------------------------------------------------------------
   // Shared state
   // ---------------------------------------------------------------------------
   demand_table demand;
-  cra_model    model;
+  plan_tables  plan_tabs;
+  pass_model   model;
   knobs_t      knobs;
   int unsigned errors;
   int unsigned plans_passed;
   int unsigned plans_failed;
+  bit          mismatch;
 
   function automatic string pad(string text);
     string padded = text;
-    while (padded.len() < 40) padded = {padded, " "};
+    while (padded.len() < 44) padded = {padded, " "};
     return padded;
   endfunction
 
@@ -141,13 +153,34 @@ module tb_oc_alloc
     $error("%0d: %s", cycle, message);
   endfunction
 
+  task automatic apply_tables();
+    tables.carrier_enable = plan_tabs.enable;
+    for (int c = 0; c < NumCarriers; c++) tables.carrier_class[c] = plan_tabs.carrier_class[c];
+    for (int m = 0; m < NumModcods; m++) begin
+      tables.modcod_esn0_req[m] = '0;
+      tables.modcod_payload[m]  = payload_t'(plan_tabs.payload[m]);
+      tables.modcod_recip[m]    = '0;
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      tables.group_weight[g]    = WeightW'(plan_tabs.weight[g]);
+      tables.group_guarantee[g] = SlotCountW'(plan_tabs.guarantee[g]);
+      tables.group_cap[g]       = SlotCountW'(plan_tabs.cap[g]);
+    end
+    tables.epoch       = '0;
+    tables.cfg         = '0;
+    tables.cfg.fca_max = burst_count_t'(plan_tabs.fca_max);
+  endtask
+
   // Per-plan observations
   int unsigned     scan_requests;
   int unsigned     scan_records;
   int unsigned     burst_requests;
+  int unsigned     pass_requests;
   int unsigned     seeded_requests;
   int unsigned     handbacks;
-  int unsigned     unplaced_pulses;
+  int unsigned     unplaced_pulses     [4];
+  int unsigned     visits;
+  int unsigned     placing_visits;
   longint unsigned compute_cycle;
   longint unsigned scan_done_cycle;
   longint unsigned cra_done_cycle;
@@ -158,8 +191,6 @@ module tb_oc_alloc
   longint unsigned rsp_cycle;
   tid_t            rsp_tid;
   int unsigned     same_turnaround_max;
-  int unsigned     next_turnaround_sum;
-  int unsigned     next_turnaround_count;
   bit              plan_active;
   bit              abort_seen;
   bit              done_seen;
@@ -191,9 +222,15 @@ module tb_oc_alloc
           if (scan.req.tid != tid_t'(expected_req_tid)) begin
             fail($sformatf("scan request tid %0d, expected %0d", scan.req.tid, expected_req_tid));
           end
-          // Nothing grants VBDC yet, so every settlement is empty
-          if (scan.req.settle_bytes != '0) begin
-            fail($sformatf("tid %0d settles %0d bytes", scan.req.tid, scan.req.settle_bytes));
+          if (int'(scan.req.settle_bytes) != int'(model.settle_bytes(scan.req.tid))) begin
+            fail($sformatf(
+                 "tid %0d settles %0d bytes, expected %0d",
+                 scan.req.tid,
+                 scan.req.settle_bytes,
+                 model.settle_bytes(
+                     scan.req.tid
+                 )
+                 ));
           end
         end
         dem_queue.push_back(
@@ -224,7 +261,10 @@ module tb_oc_alloc
   // ---------------------------------------------------------------------------
   // Placement responder
   // ---------------------------------------------------------------------------
-  bit          full_class      [Terminals][NumClasses];
+  // Holds the occupancy count of each class, so a full class never fits, and
+  // a fixed set of terminal and class pairs whose timeline never fits.
+  bit          timeline_full   [ Terminals] [NumClasses];
+  int unsigned class_free      [NumClasses];
   bit          place_busy;
   int unsigned place_countdown;
   burst_rsp_t  place_rsp;
@@ -236,8 +276,10 @@ module tb_oc_alloc
     int unsigned start;
     rsp = burst_rsp_t'({$urandom, $urandom});
     span = 1 << req.burst_class;
-    rsp.fit = !full_class[AddrW'(req.tid)][req.burst_class] && !chance(knobs.miss_percent);
+    rsp.fit = class_free[req.burst_class] != 0 && !timeline_full[AddrW'(req.tid)][req.burst_class]
+        && !chance(knobs.miss_percent);
     if (rsp.fit) begin
+      class_free[req.burst_class]--;
       if (chance(knobs.edge_percent)) begin
         start = NumUnits - span;
       end else begin
@@ -259,8 +301,10 @@ module tb_oc_alloc
   function automatic void check_request(burst_req_t req);
     burst_req_t expected;
     burst_req_t seen;
-    if (!model.expect_request(expected)) begin
-      fail($sformatf("unexpected burst request for tid %0d", req.tid));
+    if (mismatch) return;
+    if (!model.expected.try_get(expected)) begin
+      fail($sformatf("unexpected burst request for tid %0d category %0d", req.tid, req.category));
+      mismatch = 1;
       return;
     end
     seen = req;
@@ -273,8 +317,8 @@ module tb_oc_alloc
       fail($sformatf(
            {
              "burst request tid %0d row %0d new %0b seed %0b class %0d modcod %0d",
-             " target %0d, expected tid %0d row %0d new %0b seed %0b class %0d",
-             " modcod %0d target %0d"
+             " category %0d target %0d bytes %0d, expected tid %0d row %0d new %0b",
+             " seed %0b class %0d modcod %0d category %0d target %0d bytes %0d"
            },
            req.tid,
            req.row,
@@ -282,15 +326,20 @@ module tb_oc_alloc
            req.seed_unit0,
            req.burst_class,
            req.modcod,
+           req.category,
            req.target,
+           req.vbdc_bytes,
            expected.tid,
            expected.row,
            expected.row_new,
            expected.seed_unit0,
            expected.burst_class,
            expected.modcod,
-           expected.target
+           expected.category,
+           expected.target,
+           expected.vbdc_bytes
            ));
+      mismatch = 1;
     end
   endfunction
 
@@ -307,18 +356,15 @@ module tb_oc_alloc
         if (place_busy) fail("burst request taken while the placer is busy");
         check_request(burst.req);
         place_rsp = decide(burst.req);
-        model.respond(burst.req.burst_class, place_rsp);
         if (!place_rsp.fit) handbacks++;
         if (burst.req.seed_unit0) seeded_requests++;
+        if (burst.req.category != CatCra) pass_requests++;
         if (burst_requests == 0) begin
           first_burst_cycle = cycle;
-        end else if (burst.req.tid == rsp_tid) begin
+        end else if (burst.req.tid == rsp_tid && burst.req.category == CatCra) begin
           if (cycle - rsp_cycle > 64'(same_turnaround_max)) begin
             same_turnaround_max = int'(cycle - rsp_cycle);
           end
-        end else begin
-          next_turnaround_sum += int'(cycle - rsp_cycle);
-          next_turnaround_count++;
         end
         last_burst_cycle = cycle;
         rsp_tid = burst.req.tid;
@@ -331,6 +377,9 @@ module tb_oc_alloc
           burst.rsp_valid <= 1'b1;
           burst.rsp       <= place_rsp;
           place_busy = 1'b0;
+          // The model needs the answer before the next clock edge, where the
+          // unit may already present the request that depends on it.
+          void'(model.responses.try_put(place_rsp));
         end else begin
           place_countdown--;
         end
@@ -346,16 +395,24 @@ module tb_oc_alloc
     if (!rst_n) begin
       plan_active = 1'b0;
     end else begin
-      if (events.unplaced[CatCra]) unplaced_pulses++;
-      if (events.unplaced[3:1] != '0) fail("unplaced burst counted for a pass that does not run");
+      for (int category = 0; category < 4; category++) begin
+        if (events.unplaced[category]) unplaced_pulses[category]++;
+      end
+      if (u_dut.u_pass.visit) begin
+        visits++;
+        if (u_dut.u_pass.visit_placed) placing_visits++;
+      end
       if (plan.compute) begin
         plan_active   = 1'b1;
         abort_seen    = plan.abort;
         compute_cycle = cycle;
-      end else if (plan_active && plan.abort) begin
+      end else if (plan_active && plan.abort && !plan.done) begin
         abort_seen = 1'b1;
       end
-      if (plan.scan_done) scan_done_cycle = cycle;
+      if (plan.scan_done) begin
+        scan_done_cycle = cycle;
+        check_lists();
+      end
       if (plan.cra_done) cra_done_cycle = cycle;
       if (plan.done) begin
         done_seen     = 1'b1;
@@ -382,32 +439,24 @@ module tb_oc_alloc
   end
 
   // ---------------------------------------------------------------------------
-  // List pointers
+  // List pointers after the scan
   // ---------------------------------------------------------------------------
   int next_shadow[NumLists][Terminals];
 
   always @(posedge clk) begin
     for (int list = 0; list < NumLists; list++) begin
-      if (rst_n && u_dut.next_we[list]) begin
+      if (rst_n && u_dut.next_en[list] && u_dut.next_we[list]) begin
         next_shadow[list][u_dut.next_addr[list]] = int'(u_dut.next_wdata[list]);
       end
     end
   end
-
-  function automatic bit is_member(int unsigned tid, int list);
-    demand_t record = demand.records[tid];
-    if (!record.present) return 0;
-    if (list == int'(ListRbdc)) return record.n_rbdc != '0;
-    if (list == int'(ListVbdc)) return record.vbdc_bytes != '0;
-    return 1;
-  endfunction
 
   function automatic void check_lists();
     for (int group = 0; group < NumGroups; group++) begin
       for (int list = 0; list < NumLists; list++) begin
         int unsigned members[$];
         for (int unsigned tid = 0; tid < Terminals; tid++) begin
-          if (demand.records[tid].group == group_t'(group) && is_member(tid, list)) begin
+          if (demand.records[tid].group == group_t'(group) && model.is_member(tid, list)) begin
             members.push_back(tid);
           end
         end
@@ -442,19 +491,57 @@ module tb_oc_alloc
     end
   endfunction
 
+  // Kept round-robin state after a plan
+  function automatic void check_kept_state(string name);
+    for (int list = 0; list < NumLists; list++) begin
+      if (int'(u_dut.u_drr.starts_kept[list]) != int'(model.start_group[list])) begin
+        fail($sformatf(
+             "%s: list %0d start group %0d, expected %0d",
+             name,
+             list,
+             u_dut.u_drr.starts_kept[list],
+             model.start_group[list]
+             ));
+      end
+      for (int group = 0; group < NumGroups; group++) begin
+        if (int'(u_dut.u_drr.pointers[list][group]) != int'(model.pointer[list][group])) begin
+          fail($sformatf(
+               "%s: list %0d group %0d pointer %0d, expected %0d",
+               name,
+               list,
+               group,
+               u_dut.u_drr.pointers[list][group],
+               model.pointer[list][group]
+               ));
+        end
+        if (int'(u_dut.u_drr.deficits_kept[list][group]) != int'(model.deficit[list][group])) begin
+          fail($sformatf(
+               "%s: list %0d group %0d deficit %0d, expected %0d",
+               name,
+               list,
+               group,
+               u_dut.u_drr.deficits_kept[list][group],
+               model.deficit[list][group]
+               ));
+        end
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Plan runs
   // ---------------------------------------------------------------------------
   int unsigned seeded_total;
   int unsigned handbacks_total;
-  int unsigned unplaced_total;
+  int unsigned unplaced_total   [4];
   int unsigned cra_only_total;
+  int unsigned pass_requests_total;
+  int unsigned granted_total;
 
-  function automatic void new_plan_tables(load_e load);
-    demand.fill(load);
+  function automatic void new_timelines();
     for (int unsigned tid = 0; tid < Terminals; tid++) begin
       for (int k = 0; k < NumClasses; k++) begin
-        full_class[tid][k] = chance(knobs.full_percent);
+        timeline_full[tid][k] = chance(knobs.full_percent);
       end
     end
   endfunction
@@ -470,30 +557,81 @@ module tb_oc_alloc
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic run_plan(string name, load_e load, sf_t target, abort_e abort_mode = AbortNone,
-                          reset_e reset_mode = ResetNone);
+  // A cancelled model unwinds at once, and must be gone before the next plan
+  task automatic stop_model();
+    model.cancel();
+    while (model.running) @(posedge clk);
+  endtask
+
+  task automatic pulse_abort();
+    if (!done_seen) begin
+      plan.abort <= 1'b1;
+      @(posedge clk);
+      plan.abort <= 1'b0;
+    end
+  endtask
+
+  // Plans run in one process of their own, because Verilator copies a task
+  // into every place that calls it.
+  typedef struct {
+    string  name;
+    sf_t    target;
+    abort_e abort_mode;
+    reset_e reset_mode;
+    pass_e  abort_pass;
+  } plan_request_t;
+
+  plan_request_t request;
+  bit            request_pending = 1'b0;
+
+  task automatic run_plan(string name, sf_t target, abort_e abort_mode = AbortNone,
+                          reset_e reset_mode = ResetNone, pass_e abort_pass = PassIdle);
+    request         = '{name, target, abort_mode, reset_mode, abort_pass};
+    request_pending = 1'b1;
+    wait (!request_pending);
+  endtask
+
+  initial begin
+    forever begin
+      wait (request_pending);
+      execute_plan(request.name, request.target, request.abort_mode, request.reset_mode,
+                   request.abort_pass);
+      request_pending = 1'b0;
+    end
+  end
+
+  // Runs one plan on the demand and tables as they stand
+  task automatic execute_plan(string name, sf_t target, abort_e abort_mode, reset_e reset_mode,
+                              pass_e abort_pass);
     int unsigned     errors_before;
     bit              expect_cra_only;
     longint unsigned start_cycle;
 
     errors_before = errors;
-    new_plan_tables(load);
+    apply_tables();
     model.begin_plan(target);
+    for (int k = 0; k < NumClasses; k++) class_free[k] = plan_tabs.slots(k);
     for (int list = 0; list < NumLists; list++) begin
       for (int unsigned tid = 0; tid < Terminals; tid++) next_shadow[list][tid] = -1;
     end
-    scan_requests         = 0;
-    scan_records          = 0;
-    burst_requests        = 0;
-    seeded_requests       = 0;
-    handbacks             = 0;
-    unplaced_pulses       = 0;
-    same_turnaround_max   = 0;
-    next_turnaround_sum   = 0;
-    next_turnaround_count = 0;
-    expected_req_tid      = Terminals - 1;
-    done_seen             = 1'b0;
-    next_row              = 0;
+    scan_requests       = 0;
+    scan_records        = 0;
+    burst_requests      = 0;
+    pass_requests       = 0;
+    seeded_requests     = 0;
+    handbacks           = 0;
+    visits              = 0;
+    placing_visits      = 0;
+    same_turnaround_max = 0;
+    foreach (unplaced_pulses[category]) unplaced_pulses[category] = 0;
+    expected_req_tid = Terminals - 1;
+    done_seen        = 1'b0;
+    next_row         = 0;
+    mismatch         = 1'b0;
+
+    fork
+      model.run();
+    join_none
 
     plan.compute <= 1'b1;
     plan.target  <= target;
@@ -511,15 +649,18 @@ module tb_oc_alloc
       while (!plan.scan_done && cycle - start_cycle < PlanTimeout) @(posedge clk);
       wait_cycles(pick(1, 40));
     end
-    if (abort_mode == AbortScan || abort_mode == AbortCra) begin
-      if (plan_active) begin
-        plan.abort <= 1'b1;
+    if (abort_mode == AbortPass || reset_mode == ResetPasses) begin
+      while (u_dut.pass != abort_pass && !done_seen && cycle - start_cycle < PlanTimeout) begin
         @(posedge clk);
-        plan.abort <= 1'b0;
+      end
+      for (int delay = pick(0, 30); delay > 0 && u_dut.pass == abort_pass; delay--) begin
+        @(posedge clk);
       end
     end
+    if (abort_mode inside {AbortScan, AbortCra, AbortPass}) pulse_abort();
     if (reset_mode != ResetNone) begin
       reset_unit(pick(1, 4));
+      stop_model();
       $display("%s reset at cycle %0d, %0d burst requests before it", pad(name), cycle,
                burst_requests);
       if (errors == errors_before) plans_passed++;
@@ -529,6 +670,7 @@ module tb_oc_alloc
 
     while (!done_seen && cycle - start_cycle < PlanTimeout) @(posedge clk);
     expect_cra_only = abort_seen;
+    @(posedge clk);
 
     // Plan checks
     if (!done_seen) fail("plan did not finish");
@@ -542,58 +684,408 @@ module tb_oc_alloc
           && cra_done_cycle < done_cycle)) begin
       fail("plan pulses out of order");
     end
-    if (!model.finished()) fail("CRA pass ended with terminals left to serve");
-    if (model.unplaced != unplaced_pulses) begin
-      fail($sformatf("%0d unplaced pulses, expected %0d", unplaced_pulses, model.unplaced));
+    if (unplaced_pulses[CatCra] != model.unplaced[CatCra]) begin
+      fail($sformatf(
+           "%0d unplaced CRA bursts, expected %0d", unplaced_pulses[CatCra], model.unplaced[CatCra]
+           ));
     end
-    check_lists();
+    if (done_cra_only) begin
+      stop_model();
+    end else if (!mismatch) begin
+      if (!model.finished || model.expected.num() != 0) begin
+        fail("plan finished while the model still expects bursts");
+      end
+      for (int category = CatRbdc; category <= CatFca; category++) begin
+        if (unplaced_pulses[category] != model.unplaced[category]) begin
+          fail($sformatf(
+               "%0d unplaced bursts of category %0d, expected %0d",
+               unplaced_pulses[category],
+               category,
+               model.unplaced[category]
+               ));
+        end
+      end
+      for (int group = 0; group < NumGroups; group++) begin
+        if (int'(u_dut.u_drr.totals[group]) != int'(model.totals[group])) begin
+          fail($sformatf(
+               "group %0d total %0d, expected %0d",
+               group,
+               u_dut.u_drr.totals[group],
+               model.totals[group]
+               ));
+        end
+      end
+    end
     model.end_plan(target, done_cra_only);
+    check_kept_state(name);
 
     seeded_total += seeded_requests;
     handbacks_total += handbacks;
-    unplaced_total += unplaced_pulses;
+    foreach (unplaced_total[category]) unplaced_total[category] += unplaced_pulses[category];
     cra_only_total += done_cra_only;
-    $display("%s scan %6d  cra %6d  bursts %5d  seeded %3d  misses %4d  unplaced %5d  %s", pad(name
-             ), scan_done_cycle - compute_cycle, cra_done_cycle - scan_done_cycle, burst_requests,
-             seeded_requests, handbacks, unplaced_pulses, done_cra_only ? "CRA-only" : "complete");
+    pass_requests_total += pass_requests;
+    if (!done_cra_only) granted_total += model.granted_bytes;
+    $display("%s scan %5d cra %6d passes %6d bursts %5d visits %5d unplaced %4d %4d %4d %4d %s",
+             pad(name), scan_done_cycle - compute_cycle, cra_done_cycle - scan_done_cycle,
+             done_cycle - cra_done_cycle, burst_requests, visits, unplaced_pulses[CatCra],
+             unplaced_pulses[CatRbdc], unplaced_pulses[CatVbdc], unplaced_pulses[CatFca],
+             done_cra_only ? "CRA-only" : "complete");
     if (errors == errors_before) plans_passed++;
     else plans_failed++;
     wait_cycles(pick(0, 3));
   endtask
 
-  // Throughput with a pipeline that never stalls
-  task automatic measure(load_e load, sf_t target, int unsigned place_latency);
+  // ---------------------------------------------------------------------------
+  // Case helpers
+  // ---------------------------------------------------------------------------
+  longint unsigned pass_cycles   [NumStages];
+  pass_e           pass_at_abort;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.pass inside {[PassRbdcGuarantee : PassFca]}) begin
+      pass_cycles[int'(u_dut.pass)-int'(PassRbdcGuarantee)]++;
+    end
+    if (plan.abort) pass_at_abort = u_dut.pass;
+  end
+
+  function automatic void clear_pass_cycles();
+    foreach (pass_cycles[stage]) pass_cycles[stage] = 0;
+  endfunction
+
+  function automatic void random_tables(int unsigned capacity);
+    plan_tabs.clear();
+    plan_tabs.random_carriers(capacity);
+    plan_tabs.random_groups(8, 20, 80);
+    plan_tabs.random_payloads();
+    plan_tabs.fca_max = pick(0, 4);
+  endfunction
+
+  // Every carrier of one class, with the given number of slots in total
+  function automatic void one_class_tables(int unsigned burst_class, int unsigned capacity);
+    plan_tabs.clear();
+    for (int c = 0; c < NumCarriers; c++) begin
+      plan_tabs.carrier_class[c] = class_t'(burst_class);
+      if (plan_tabs.total_slots() + (NumUnits >> burst_class) <= capacity) begin
+        plan_tabs.enable[c] = 1'b1;
+      end
+    end
+    plan_tabs.random_payloads();
+  endfunction
+
+  function automatic void expect_true(bit condition, string message);
+    if (!condition) fail(message);
+  endfunction
+
+  task automatic finish_case(string name, int unsigned errors_before);
+    if (errors != errors_before) $display("%s FAILED", pad(name));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Group limits
+  // ---------------------------------------------------------------------------
+  // Group 0 has weight 0, group 1 a cap below its guarantee, group 2 a
+  // guarantee its CRA already meets, and group 3 takes the rest.
+  task automatic case_group_limits(sf_t target);
+    int unsigned errors_before = errors;
+    knobs = SteadyKnobs;
+    one_class_tables(3, 2000);
+    plan_tabs.fca_max      = 2;
+    plan_tabs.weight       = '{default: 1};
+    plan_tabs.guarantee    = '{default: 0};
+    plan_tabs.cap          = '{default: 0};
+    plan_tabs.weight[0]    = 0;
+    plan_tabs.guarantee[0] = 6;
+    plan_tabs.cap[0]       = 200;
+    plan_tabs.weight[1]    = 4;
+    plan_tabs.guarantee[1] = 30;
+    plan_tabs.cap[1]       = 8;
+    plan_tabs.weight[2]    = 2;
+    plan_tabs.guarantee[2] = 10;
+    plan_tabs.cap[2]       = 200;
+    plan_tabs.weight[3]    = 3;
+    plan_tabs.guarantee[3] = 4;
+    plan_tabs.cap[3]       = 200;
+    demand.clear();
+    for (int unsigned tid = 0; tid < 80; tid++) begin
+      int unsigned group = tid % 4;
+      demand.set(tid, group, 3, (group == 2) ? 3 : 0, 4, (tid % 8 == 0) ? 2000 : 0);
+    end
+    new_timelines();
+    run_plan("group limits", target);
+    expect_true(!done_cra_only, "group limits: plan not complete");
+    expect_true(model.totals[0] == 6, $sformatf(
+                "weight-0 group total %0d, expected 6", model.totals[0]));
+    expect_true(
+        model.stage_visits[StageRbdcWeighted][0] == 0
+                && model.stage_visits[StageVbdcWeighted][0] == 0
+                && model.stage_visits[StageFca][0] == 0,
+        "weight-0 group visited");
+    expect_true(model.totals[1] == 8, $sformatf(
+                "capped group total %0d, expected 8", model.totals[1]));
+    expect_true(
+        model.stage_visits[StageRbdcGuarantee][2] == 0
+                && model.stage_visits[StageVbdcGuarantee][2] == 0,
+        "group whose CRA meets its guarantee visited in a guarantee pass");
+    expect_true(model.stage_visits[StageRbdcWeighted][2] != 0,
+                "group whose CRA meets its guarantee missing from the weighted pass");
+    expect_true(model.totals[3] == 20 * 4 + 20 * 2 + 3 * 0, $sformatf(
+                "open group total %0d, expected 120", model.totals[3]));
+    finish_case("group limits", errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Every class full
+  // ---------------------------------------------------------------------------
+  task automatic case_all_full(sf_t target);
+    int unsigned errors_before = errors;
+    knobs = SteadyKnobs;
+    plan_tabs.clear();
+    plan_tabs.enable[0]        = 1'b1;
+    plan_tabs.carrier_class[0] = 3'd5;
+    plan_tabs.enable[1]        = 1'b1;
+    plan_tabs.carrier_class[1] = 3'd4;
+    plan_tabs.random_payloads();
+    plan_tabs.fca_max = 3;
+    for (int g = 0; g < NumGroups; g++) begin
+      plan_tabs.weight[g]    = 1 + g % 4;
+      plan_tabs.guarantee[g] = 12;
+      plan_tabs.cap[g]       = 100;
+    end
+    demand.clear();
+    for (int unsigned tid = 0; tid < 120; tid++) begin
+      demand.set(tid, tid % 6, 4, 0, 3, 3000);
+      demand.records[tid].usable[5] = 1'b1;
+    end
+    new_timelines();
+    run_plan("every class full", target);
+    expect_true(!done_cra_only, "every class full: plan not complete");
+    expect_true(model.all_full(), "every class full: the model left free slots");
+    expect_true(u_dut.u_drr.full == '1, "every class full: the unit left free slots");
+    expect_true(unplaced_pulses[CatRbdc] != 0, "every class full: no unplaced RBDC burst");
+    expect_true(model.stage_requests[StageFca] == 0, "every class full: FCA requests");
+    finish_case("every class full", errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Persistence
+  // ---------------------------------------------------------------------------
+  // Fixed demand larger than the caps, so every list is only partly served
+  // and its pointer moves on. Groups 0 to 2 have little RBDC demand, which
+  // leaves their guarantee to the VBDC pass.
+  function automatic void persistence_setup(int unsigned fca_max);
+    one_class_tables(2, 3000);
+    plan_tabs.fca_max = fca_max;
+    for (int g = 0; g < NumGroups; g++) begin
+      plan_tabs.weight[g]    = (g < 6) ? 1 + g : 0;
+      plan_tabs.guarantee[g] = 8;
+      plan_tabs.cap[g]       = 30 + g;
+    end
+    demand.clear();
+    for (int unsigned tid = 0; tid < Terminals; tid += 2) begin
+      int unsigned group = (tid / 2) % 6;
+      int unsigned rbdc = (group >= 3) ? 1 + tid % 3 : ((tid / 12 < 2) ? 2 : 0);
+      demand.set(tid, group, 2, 0, rbdc, (tid % 4 == 0) ? 6000 : 0);
+    end
+  endfunction
+
+  task automatic case_pointers(sf_t target);
+    int unsigned errors_before = errors;
+    int unsigned moved = 0;
+    knobs = SteadyKnobs;
+    persistence_setup(2);
+    new_timelines();
+    run_plan("pointers, first plan", target);
+    foreach (model.pointer[list, group]) if (model.pointer[list][group] != 0) moved++;
+    expect_true(moved != 0, "pointers: no pointer moved");
+    run_plan("pointers, second plan", target + 1);
+    run_plan("pointers, third plan", target + 2);
+    finish_case("pointers", errors_before);
+  endtask
+
+  task automatic case_abort_in_passes(sf_t target);
+    sf_t next = target;
+    for (int index = PassRbdcGuarantee; index <= PassFca; index++) begin
+      pass_e       pass = pass_e'(index);
+      int unsigned errors_before = errors;
+      string       name = $sformatf("abort in %s", pass.name());
+      knobs = RandomKnobs;
+      knobs.miss_percent = 5;
+      knobs.full_percent = 5;
+      persistence_setup(3);
+      new_timelines();
+      run_plan({name, ", before"}, next);
+      run_plan(name, next + 1, AbortPass, ResetNone, pass);
+      expect_true(done_cra_only, {name, ": plan not CRA-only"});
+      $display("  abort taken in %s", pass_at_abort.name());
+      run_plan({name, ", after"}, next + 2);
+      next += 3;
+      finish_case(name, errors_before);
+    end
+  endtask
+
+  // Weights above the caps leave deficits that carry into the next plans
+  task automatic case_deficits(sf_t target);
+    int unsigned errors_before = errors;
+    int unsigned left = 0;
+    knobs = SteadyKnobs;
+    one_class_tables(1, 3000);
+    plan_tabs.fca_max = 4;
+    for (int g = 0; g < NumGroups; g++) begin
+      plan_tabs.weight[g]    = (g < 8) ? 3 + 7 * g : 0;
+      plan_tabs.guarantee[g] = 0;
+      plan_tabs.cap[g]       = 2 + g;
+    end
+    demand.clear();
+    for (int unsigned tid = 0; tid < 160; tid++) demand.set(tid, tid % 8, 1, 0, 6, 5000);
+    new_timelines();
+    for (int index = 0; index < 3; index++) begin
+      run_plan($sformatf("deficits, plan %0d", index), target + sf_t'(index));
+    end
+    foreach (model.deficit[list, group]) left += model.deficit[list][group];
+    expect_true(left != 0, "deficits: none kept");
+    finish_case("deficits", errors_before);
+  endtask
+
+  // A group held at its cap keeps weight minus one unit each plan, so after
+  // enough plans its raised deficit stops at the top of the field and the
+  // one placement leaves one unit less.
+  task automatic case_deficit_limit(sf_t target);
+    int unsigned errors_before = errors;
+    int unsigned plans;
+    knobs = SteadyKnobs;
+    one_class_tables(2, 400);
+    plan_tabs.fca_max      = 0;
+    plan_tabs.weight[0]    = 255;
+    plan_tabs.guarantee[0] = 0;
+    plan_tabs.cap[0]       = 1;
+    demand.clear();
+    demand.set(0, 0, 2, 0, 200, 0);
+    new_timelines();
+    plans = (DeficitMax + 253) / 254 + 1;
+    for (int unsigned index = 0; index < plans; index++) begin
+      run_plan($sformatf("deficit limit, plan %0d", index), target + sf_t'(index));
+    end
+    expect_true(model.deficit[ListRbdcIndex][0] == DeficitMax - 1, $sformatf(
+                "deficit limit: %0d kept", model.deficit[ListRbdcIndex][0]));
+    finish_case("deficit limit", errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VBDC grants and settlement
+  // ---------------------------------------------------------------------------
+  int unsigned settled_requests;
+
+  always @(posedge clk) begin
+    if (scan.req_valid && scan.req_ready && scan.req.settle_bytes != '0) settled_requests++;
+  end
+
+  task automatic case_vbdc(sf_t target);
+    int unsigned errors_before = errors;
+    knobs = SteadyKnobs;
+    one_class_tables(2, 4000);
+    plan_tabs.fca_max = 0;
+    for (int g = 0; g < NumGroups; g++) begin
+      plan_tabs.weight[g]    = 2;
+      plan_tabs.guarantee[g] = 4;
+      plan_tabs.cap[g]       = 40;
+    end
+    demand.clear();
+    for (int unsigned tid = 0; tid < Terminals; tid += 3) begin
+      demand.set(tid, tid % 5, 2, 0, 0, pick(1, 4000));
+    end
+    new_timelines();
+    run_plan("VBDC grants", target);
+    expect_true(model.granted_bytes != 0, "VBDC grants: nothing granted");
+    settled_requests = 0;
+    run_plan("VBDC settled", target + 1, AbortPass, ResetNone, PassVbdcWeighted);
+    expect_true(settled_requests != 0, "VBDC settled: no settlement in the scan");
+    settled_requests = 0;
+    run_plan("VBDC after abort, nothing settled", target + 2);
+    expect_true(settled_requests == 0, "VBDC after abort: settlement of an aborted plan");
+    settled_requests = 0;
+    run_plan("VBDC settled again", target + 3);
+    expect_true(settled_requests != 0, "VBDC settled again: no settlement");
+    finish_case("VBDC", errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle counts
+  // ---------------------------------------------------------------------------
+  task automatic measure_scan(sf_t target);
     real scan_rate;
-    real burst_interval;
-    knobs = '{
-        req_ready_percent: 100,
-        dem_latency_min: 3,
-        dem_latency_max: 3,
-        dem_gap_percent: 0,
-        place_latency_min: place_latency,
-        place_latency_max: place_latency,
-        place_ready_percent: 100,
-        miss_percent: 0,
-        full_percent: 0,
-        edge_percent: 25
-    };
-    run_plan($sformatf("throughput, placer latency %0d", place_latency), load, target);
-    scan_rate      = real'(last_record_cycle - compute_cycle) / Terminals;
-    burst_interval = real'(last_burst_cycle - first_burst_cycle) / (burst_requests - 1);
+    knobs = SteadyKnobs;
+    random_tables(4096);
+    demand.fill(ProfileMixed);
+    new_timelines();
+    run_plan("cycles, scan", target);
+    scan_rate = real'(last_record_cycle - compute_cycle) / Terminals;
     $display("  scan %0.3f cycles per tid to the last record, %0d cycles to scan_done", scan_rate,
              scan_done_cycle - compute_cycle);
-    $display("  CRA pass %0.3f cycles per burst overall, %0.3f between requests",
-             real'(cra_done_cycle - scan_done_cycle) / burst_requests, burst_interval);
-    $display("  response to request %0d cycle within a terminal, %0.3f to the next terminal",
-             same_turnaround_max, real'(next_turnaround_sum) / next_turnaround_count);
-
-    // Budgets: two cycles per tid, and the next request taken in the cycle
-    // of the response
     if (scan_rate > 2.05) fail($sformatf("scan takes %0.3f cycles per tid", scan_rate));
     if (same_turnaround_max > 0) begin
-      fail($sformatf("next burst taken %0d cycles after the response", same_turnaround_max));
+      fail($sformatf("next CRA burst taken %0d cycles after the response", same_turnaround_max));
     end
-    knobs = RandomKnobs;
+  endtask
+
+  // One group whose guarantee covers all demand, so every visit places
+  task automatic measure_visits(sf_t target);
+    real placing;
+    real unlinking;
+    knobs = SteadyKnobs;
+    one_class_tables(1, 4096);
+    plan_tabs.fca_max      = 0;
+    plan_tabs.weight[0]    = 1;
+    plan_tabs.guarantee[0] = 4096;
+    plan_tabs.cap[0]       = 4096;
+    demand.clear();
+    for (int unsigned tid = 0; tid < Terminals; tid++) demand.set(tid, 0, 1, 0, 2, 0);
+    new_timelines();
+    clear_pass_cycles();
+    run_plan("cycles, visits", target);
+    placing   = real'(pass_cycles[StageRbdcGuarantee]) / model.stage_visits[StageRbdcGuarantee][0];
+    unlinking = real'(pass_cycles[StageFca]) / model.stage_visits[StageFca][0];
+    $display("  placing visits %0.3f cycles each (%0d visits), unlink-only visits %0.3f (%0d)",
+             placing, model.stage_visits[StageRbdcGuarantee][0], unlinking,
+             model.stage_visits[StageFca][0]);
+    if (placing > 5.1) fail($sformatf("placing visits take %0.3f cycles", placing));
+    if (unlinking > 3.1) fail($sformatf("unlink-only visits take %0.3f cycles", unlinking));
+  endtask
+
+  // Every terminal present with CRA, RBDC and VBDC demand on 4,096 slots.
+  // With open groups every guarantee covers the whole plan, so the guarantee
+  // passes go on visiting every member once the classes are full.
+  task automatic measure_full_plan(string name, sf_t target, int unsigned miss_percent,
+                                   int unsigned cra_percent, bit open_groups);
+    profile_t profile;
+    knobs = SteadyKnobs;
+    knobs.miss_percent = miss_percent;
+    knobs.full_percent = miss_percent;
+    random_tables(4096);
+    plan_tabs.random_groups(16, 100, 400);
+    if (open_groups) begin
+      plan_tabs.weight    = '{default: 1};
+      plan_tabs.guarantee = '{default: NumSlots};
+      plan_tabs.cap       = '{default: NumSlots};
+    end
+    plan_tabs.fca_max = 4;
+    profile = ProfileMixed;
+    profile.present_percent = 100;
+    profile.cra_zero_percent = 100 - cra_percent;
+    profile.cra_max = 2;
+    profile.rbdc_percent = 60;
+    profile.rbdc_max = 8;
+    profile.vbdc_percent = 60;
+    profile.vbdc_max = 8000;
+    demand.fill(profile);
+    new_timelines();
+    clear_pass_cycles();
+    run_plan(name, target);
+    $display("  %0d slots, plan %0d cycles: scan %0d, CRA %0d, passes %0d (%0d %0d %0d %0d %0d)",
+             plan_tabs.total_slots(), done_cycle - compute_cycle, scan_done_cycle - compute_cycle,
+             cra_done_cycle - scan_done_cycle, done_cycle - cra_done_cycle, pass_cycles[0],
+             pass_cycles[1], pass_cycles[2], pass_cycles[3], pass_cycles[4]);
+    $display("  %0d requests, %0d visits, %0d placing", burst_requests, visits, placing_visits);
+    if (done_cycle - compute_cycle > 800_000) fail("full plan over 800,000 cycles");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -603,64 +1095,113 @@ module tb_oc_alloc
     int unsigned random_plans;
     sf_t         target;
 
-    if (!$value$plusargs("plans=%d", random_plans)) random_plans = 8;
+    if (!$value$plusargs("plans=%d", random_plans)) random_plans = 12;
     demand       = new(Terminals);
-    model        = new(Terminals, demand);
+    plan_tabs    = new();
+    model        = new(Terminals, demand, plan_tabs);
     knobs        = RandomKnobs;
     rst_n        = 1'b0;
     plan.compute = 1'b0;
     plan.target  = '0;
     plan.abort   = 1'b0;
+    apply_tables();
     wait_cycles(5);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Directed plans
-    run_plan("first plan after reset", LoadMixed, 24'd100);
-    run_plan("next target, all-entries edge bits", LoadMixed, 24'd101);
-    run_plan("abort in the CRA pass", LoadMixed, 24'd102, AbortCra);
-    run_plan("next target, CRA-entries edge bits", LoadMixed, 24'd103);
-    run_plan("target gap, no seeding", LoadStarved, 24'd105);
-    run_plan("abort in the scan", LoadMixed, 24'd106, AbortScan);
-    run_plan("abort with compute", LoadMixed, 24'd107, AbortCompute);
-    run_plan("empty table", LoadEmpty, 24'd108);
-    knobs.miss_percent = 0;
-    knobs.full_percent = 0;
-    run_plan("long CRA spacing", LoadLong, 24'd109);
-    knobs = RandomKnobs;
-    knobs.miss_percent = 60;
-    knobs.full_percent = 40;
-    run_plan("starved placer", LoadStarved, 24'd110);
-    knobs = RandomKnobs;
-    run_plan("reset in the CRA pass", LoadMixed, 24'd111, AbortNone, ResetCra);
-    run_plan("next target after reset, no seeding", LoadMixed, 24'd112);
-    run_plan("reset in the scan", LoadMixed, 24'd113, AbortNone, ResetScan);
-    run_plan("target 1 after reset, no seeding", LoadMixed, 24'd1);
-    knobs.dem_latency_min   = 20;
-    knobs.dem_latency_max   = 60;
-    knobs.req_ready_percent = 100;
-    run_plan("slow terminal store, window full", LoadMixed, 24'hFFFFFF);
-    knobs = RandomKnobs;
-    run_plan("target wraps to zero, seeded", LoadMixed, 24'd0);
+    if ($test$plusargs("full")) begin
+      measure_full_plan("full size, no misses", 24'd10, 0, 30, 1'b0);
+      measure_full_plan("full size, misses", 24'd11, 10, 30, 1'b0);
+      measure_full_plan("full size, open groups and misses", 24'd12, 20, 30, 1'b1);
+    end else begin
+      // CRA and edge bits, passes on random tables
+      random_tables(2000);
+      demand.fill(ProfileMixed);
+      new_timelines();
+      run_plan("first plan after reset", 24'd100);
+      demand.fill(ProfileMixed);
+      run_plan("next target, all-entries edge bits", 24'd101);
+      demand.fill(ProfileMixed);
+      run_plan("abort in the CRA pass", 24'd102, AbortCra);
+      demand.fill(ProfileMixed);
+      run_plan("next target, CRA-entries edge bits", 24'd103);
+      demand.fill(ProfilePasses);
+      run_plan("target gap, no seeding", 24'd105);
+      demand.fill(ProfileMixed);
+      run_plan("abort in the scan", 24'd106, AbortScan);
+      demand.fill(ProfileMixed);
+      run_plan("abort with compute", 24'd107, AbortCompute);
+      demand.fill(ProfileEmpty);
+      run_plan("empty table", 24'd108);
+      knobs.miss_percent = 0;
+      knobs.full_percent = 0;
+      new_timelines();
+      demand.fill(ProfileLong);
+      run_plan("long CRA spacing", 24'd109);
+      knobs = RandomKnobs;
+      knobs.miss_percent = 60;
+      knobs.full_percent = 40;
+      new_timelines();
+      demand.fill(ProfilePasses);
+      run_plan("starved placer", 24'd110);
+      knobs = RandomKnobs;
+      new_timelines();
+      demand.fill(ProfileMixed);
+      run_plan("reset in the CRA pass", 24'd111, AbortNone, ResetCra);
+      demand.fill(ProfilePasses);
+      run_plan("next target after reset, no seeding", 24'd112);
+      demand.fill(ProfilePasses);
+      run_plan("reset in the passes", 24'd113, AbortNone, ResetPasses, PassRbdcWeighted);
+      demand.fill(ProfileMixed);
+      run_plan("reset in the scan", 24'd114, AbortNone, ResetScan);
+      demand.fill(ProfilePasses);
+      run_plan("target 1 after reset, no seeding", 24'd1);
+      knobs.dem_latency_min   = 20;
+      knobs.dem_latency_max   = 60;
+      knobs.req_ready_percent = 100;
+      demand.fill(ProfilePasses);
+      run_plan("slow terminal store, window full", 24'hFFFFFF);
+      knobs = RandomKnobs;
+      demand.fill(ProfilePasses);
+      run_plan("target wraps to zero, seeded", 24'd0);
 
-    // Random plans
-    target = 24'd1;
-    for (int plan_index = 0; plan_index < int'(random_plans); plan_index++) begin
-      load_e  load;
-      abort_e abort_mode;
-      load       = load_e'(pick(0, 4));
-      abort_mode = chance(25) ? abort_e'(pick(1, 3)) : AbortNone;
-      target     = target + (chance(80) ? 24'd1 : sf_t'(pick(2, 5)));
-      run_plan($sformatf("random plan %0d", plan_index), load, target, abort_mode);
+      // Pass cases
+      case_group_limits(24'd200);
+      case_all_full(24'd210);
+      case_pointers(24'd220);
+      case_abort_in_passes(24'd230);
+      case_deficits(24'd250);
+      case_vbdc(24'd260);
+      case_deficit_limit(24'd1000);
+
+      // Random plans
+      target = 24'd300;
+      for (int plan_index = 0; plan_index < int'(random_plans); plan_index++) begin
+        abort_e abort_mode;
+        pass_e  abort_pass;
+        knobs = RandomKnobs;
+        knobs.miss_percent = pick(0, 30);
+        knobs.full_percent = pick(0, 20);
+        random_tables(pick(50, 4096));
+        demand.fill(chance(50) ? ProfilePasses : ProfileMixed);
+        new_timelines();
+        abort_mode = chance(30) ? abort_e'(pick(1, 4)) : AbortNone;
+        abort_pass = pass_e'(pick(int'(PassRbdcGuarantee), int'(PassFca)));
+        target     = target + (chance(80) ? 24'd1 : sf_t'(pick(2, 5)));
+        run_plan($sformatf("random plan %0d", plan_index), target, abort_mode, ResetNone,
+                 abort_pass);
+      end
+
+      // Cycle counts
+      measure_scan(target + 1);
+      measure_visits(target + 2);
     end
 
-    // Throughput
-    measure(LoadMixed, target + 1, 4);
-    measure(LoadDense, target + 2, 4);
-    measure(LoadDense, target + 3, 1);
-
-    $display("seeded requests %0d, class misses %0d, unplaced %0d, CRA-only plans %0d",
-             seeded_total, handbacks_total, unplaced_total, cra_only_total);
+    $display("seeded requests %0d, class misses %0d, pass requests %0d, VBDC bytes %0d",
+             seeded_total, handbacks_total, pass_requests_total, granted_total);
+    $display("unplaced CRA %0d, RBDC %0d, VBDC %0d, FCA %0d, CRA-only plans %0d",
+             unplaced_total[CatCra], unplaced_total[CatRbdc], unplaced_total[CatVbdc],
+             unplaced_total[CatFca], cra_only_total);
     $display("tb_oc_alloc: %0d passed, %0d failed", plans_passed, plans_failed);
     if (plans_failed != 0 || errors != 0) $fatal(1, "tb_oc_alloc failed");
     $finish;
@@ -669,7 +1210,7 @@ module tb_oc_alloc
   // Watchdog
   initial begin
     longint unsigned limit;
-    if (!$value$plusargs("max_cycles=%d", limit)) limit = 10_000_000;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 40_000_000;
     wait (cycle > limit);
     $fatal(1, "watchdog at cycle %0d", cycle);
   end

@@ -1,0 +1,339 @@
+// =============================================================================
+// oc_alloc_drr.sv : group lists, totals, deficits and pointers
+// =============================================================================
+
+module oc_alloc_drr
+  import oc_pkg::*;
+  import oc_alloc_pkg::*;
+#(
+    parameter  int unsigned Terminals = NumTerminals,
+    localparam int unsigned AddrW     = $clog2(Terminals)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Plan control
+    input logic begin_plan,
+    input logic load_free,
+    input logic commit,
+
+    oc_tables_if.user tables,
+
+    // List build
+    input logic                  insert,
+    input logic   [   AddrW-1:0] insert_tid,
+    input group_t                insert_group,
+    input logic   [NumLists-1:0] insert_member,
+
+    // Placements
+    input  logic        placed,
+    input  group_t      placed_group,
+    input  class_t      placed_class,
+    output class_mask_t full,
+
+    // Selected list and group
+    input  list_e                     list,
+    input  group_t                    group,
+    input  weighted_e                 weighted,
+    output logic      [    AddrW-1:0] cursor,
+    output logic      [    AddrW-1:0] pred,
+    output logic                      nonempty,
+    output logic                      under_limit,
+    output logic                      under_cap,
+    output logic      [NumGroups-1:0] eligible,
+    output logic                      credit,
+    output logic                      credit_spare,
+    output group_t                    start_group,
+
+    // Walk steps
+    input logic             step,
+    input logic [AddrW-1:0] step_cursor,
+    input logic [AddrW-1:0] step_pred,
+    input logic             step_empty,
+    input logic             step_granted,
+
+    // Deficit and start group updates
+    input logic   raise,
+    input logic   consume,
+    input logic   clear,
+    input logic   start_set,
+    input group_t start_value
+);
+
+  localparam int unsigned CarrierCountW = $clog2(NumCarriers + 1);
+
+  typedef logic [AddrW-1:0] addr_t;
+
+  // ---------------------------------------------------------------------------
+  // List cursors
+  // ---------------------------------------------------------------------------
+  addr_t [NumLists-1:0][NumGroups-1:0] pointers;
+  addr_t [NumLists-1:0][NumGroups-1:0] successors;
+  addr_t [NumLists-1:0][NumGroups-1:0] cursors;
+  addr_t [NumLists-1:0][NumGroups-1:0] preds;
+  logic  [NumLists-1:0][NumGroups-1:0] granted;
+  logic  [NumLists-1:0][NumGroups-1:0] populated;
+  logic  [NumLists-1:0][NumGroups-1:0] above;
+  logic  [NumLists-1:0][NumGroups-1:0] below;
+
+  // The scan inserts in descending order. The cursor ends on the lowest member
+  // at or above the pointer, else on the head, and its predecessor on the
+  // highest member below the pointer, else on the tail.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      populated <= '0;
+      above <= '0;
+      below <= '0;
+      granted <= '0;
+    end else if (begin_plan) begin
+      populated <= '0;
+      above <= '0;
+      below <= '0;
+      granted <= '0;
+    end else if (insert) begin
+      for (int index = 0; index < NumLists; index++) begin
+        if (insert_member[index]) begin
+          populated[index][insert_group] <= 1'b1;
+          if (insert_tid >= pointers[index][insert_group]) begin
+            above[index][insert_group] <= 1'b1;
+          end else begin
+            below[index][insert_group] <= 1'b1;
+          end
+        end
+      end
+    end else if (step) begin
+      for (int index = 0; index < NumLists; index++) begin
+        if (list == list_e'(index)) begin
+          populated[index][group] <= !step_empty;
+          if (step_granted) begin
+            granted[index][group] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert) begin
+      for (int index = 0; index < NumLists; index++) begin
+        if (insert_member[index]) begin
+          if (insert_tid >= pointers[index][insert_group] || !above[index][insert_group]) begin
+            cursors[index][insert_group] <= insert_tid;
+          end
+          if (!populated[index][insert_group] || (insert_tid < pointers[index][insert_group]
+                                                && !below[index][insert_group])) begin
+            preds[index][insert_group] <= insert_tid;
+          end
+        end
+      end
+    end else if (step) begin
+      for (int index = 0; index < NumLists; index++) begin
+        if (list == list_e'(index)) begin
+          cursors[index][group] <= step_cursor;
+          preds[index][group]   <= step_pred;
+          if (step_granted) begin
+            successors[index][group] <= step_cursor;
+          end
+        end
+      end
+    end
+  end
+
+  // Pointers move only when a plan completes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointers <= '0;
+    end else if (commit) begin
+      for (int index = 0; index < NumLists; index++) begin
+        for (int g = 0; g < NumGroups; g++) begin
+          if (granted[index][g]) begin
+            pointers[index][g] <= successors[index][g];
+          end
+        end
+      end
+    end
+  end
+
+  // Three lists in a two-bit index, so the entries are picked by compare
+  logic [NumGroups-1:0] list_populated;
+
+  always_comb begin
+    cursor         = cursors[ListAll][group];
+    pred           = preds[ListAll][group];
+    list_populated = populated[ListAll];
+    for (int index = 0; index < NumLists; index++) begin
+      if (list == list_e'(index)) begin
+        cursor         = cursors[index][group];
+        pred           = preds[index][group];
+        list_populated = populated[index];
+      end
+    end
+  end
+
+  assign nonempty = list_populated[group];
+
+  // ---------------------------------------------------------------------------
+  // Group totals
+  // ---------------------------------------------------------------------------
+  // The comparisons with the limits are registered with the totals, which
+  // keeps them off the path from the selected group to the burst request.
+  slot_count_t [NumGroups-1:0] totals;
+  slot_count_t [NumGroups-1:0] totals_next;
+  logic        [NumGroups-1:0] below_limit;
+  logic        [NumGroups-1:0] below_cap;
+
+  always_comb begin
+    totals_next = totals;
+    if (begin_plan) begin
+      totals_next = '0;
+    end else if (placed) begin
+      totals_next[placed_group] = totals[placed_group] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      totals      <= '0;
+      below_limit <= '0;
+      below_cap   <= '0;
+    end else begin
+      totals <= totals_next;
+      for (int g = 0; g < NumGroups; g++) begin
+        below_cap[g] <= (totals_next[g] < tables.group_cap[g]);
+        below_limit[g] <= (totals_next[g] < tables.group_guarantee[g])
+            && (totals_next[g] < tables.group_cap[g]);
+      end
+    end
+  end
+
+  assign under_limit = below_limit[group];
+  assign under_cap   = below_cap[group];
+
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      eligible[g] = (tables.group_weight[g] != '0) && list_populated[g] && below_cap[g];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free slots per class
+  // ---------------------------------------------------------------------------
+  logic  [NumClasses-1:0][CarrierCountW-1:0] carrier_counts;
+  logic  [NumClasses-1:0][CarrierCountW-1:0] carrier_counts_q;
+  free_t [NumClasses-1:0]                    free_slots;
+
+  // The active bank is fixed from the swap on, long before the CRA pass
+  // loads the counts, so the carrier count has a free stage of its own.
+  always_comb begin
+    carrier_counts = '0;
+    for (int carrier = 0; carrier < NumCarriers; carrier++) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        if (tables.carrier_enable[carrier] && tables.carrier_class[carrier] == class_t'(k)) begin
+          carrier_counts[k] = carrier_counts[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    carrier_counts_q <= carrier_counts;
+  end
+
+  free_t [NumClasses-1:0] free_next;
+
+  always_comb begin
+    free_next = free_slots;
+    for (int k = 0; k < NumClasses; k++) begin
+      if (load_free) begin
+        free_next[k] = free_t'(carrier_counts_q[k]) * free_t'(NumUnits >> k);
+      end else if (placed && placed_class == class_t'(k)) begin
+        free_next[k] = free_slots[k] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_slots <= '0;
+      full       <= '1;
+    end else begin
+      free_slots <= free_next;
+      for (int k = 0; k < NumClasses; k++) begin
+        full[k] <= (free_next[k] == '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deficits and start groups
+  // ---------------------------------------------------------------------------
+  // The plan works on copies, so an aborted plan leaves the kept values alone
+  deficit_t [NumWeighted-1:0][NumGroups-1:0] deficits;
+  deficit_t [NumWeighted-1:0][NumGroups-1:0] deficits_kept;
+  group_t   [NumWeighted-1:0]                starts;
+  group_t   [NumWeighted-1:0]                starts_kept;
+  deficit_t                                  deficit;
+  deficit_t                                  deficit_next;
+  logic     [     DeficitW:0]                raised;
+
+  always_comb begin
+    deficit     = deficits[WeightedFca][group];
+    start_group = starts[WeightedFca];
+    for (int index = 0; index < NumWeighted; index++) begin
+      if (weighted == weighted_e'(index)) begin
+        deficit     = deficits[index][group];
+        start_group = starts[index];
+      end
+    end
+  end
+
+  assign raised = {1'b0, deficit} + (DeficitW + 1)'(tables.group_weight[group]);
+
+  always_comb begin
+    deficit_next = deficit;
+    if (raise) begin
+      deficit_next = raised[DeficitW] ? '1 : raised[DeficitW-1:0];
+    end else if (clear) begin
+      deficit_next = '0;
+    end else if (consume) begin
+      deficit_next = deficit - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deficits      <= '0;
+      deficits_kept <= '0;
+      starts        <= '0;
+      starts_kept   <= '0;
+    end else if (begin_plan) begin
+      deficits <= deficits_kept;
+      starts   <= starts_kept;
+    end else if (commit) begin
+      deficits_kept <= deficits;
+      starts_kept   <= starts;
+    end else begin
+      for (int index = 0; index < NumWeighted; index++) begin
+        if (weighted == weighted_e'(index)) begin
+          deficits[index][group] <= deficit_next;
+          if (start_set) begin
+            starts[index] <= start_value;
+          end
+        end
+      end
+    end
+  end
+
+  // Credit of the selected group, valid from the cycle after its raise,
+  // since the group stays selected while it is served
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit       <= 1'b0;
+      credit_spare <= 1'b0;
+    end else begin
+      credit       <= (deficit_next != '0);
+      credit_spare <= (deficit_next > deficit_t'(1));
+    end
+  end
+
+endmodule

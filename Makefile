@@ -181,6 +181,41 @@ coverage:
 	exit $$status
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Each entry is a proof file in formal/ and one of its tasks. A prove task is
+# unbounded, by k-induction, and a cover task must reach every cover point
+# within its depth. A task that is undecided or does not finish fails.
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_PROOFS := oc_cmd:safety oc_cmd:bound oc_cmd:cover \
+                 oc_place:grid oc_place:groups oc_place:cover
+
+.PHONY: formal
+
+formal:
+	@rm -rf $(FORMAL_BUILD); mkdir -p $(FORMAL_BUILD)
+	@pass=0; fail=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof#*:}; dir=$(CURDIR)/$(FORMAL_BUILD)/$${file}_$$task; \
+	  start=$$(date +%s); \
+	  if (cd formal && sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; then \
+	    status=PASS; pass=$$((pass + 1)); else status=FAIL; fail=$$((fail + 1)); fi; \
+	  mode=$$(sed -n 's/^mode //p' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
+	  sizes=$$(grep -o -e '-G [A-Za-z]*=[0-9]*' $$dir/model/design.ys 2>/dev/null \
+	    | sed 's/-G //' | paste -s -d ' '); \
+	  case "$$mode" in \
+	    prove) kind="unbounded by k-induction of depth $$depth" ;; \
+	    cover) kind="bounded cover to depth $$depth" ;; \
+	    *) kind="no result" ;; \
+	  esac; \
+	  echo "$$status $$file $$task: $$kind, $$sizes, $$(( $$(date +%s) - start )) s"; \
+	  [ $$status = PASS ] || grep -E 'failed assertion|unreached|ERROR|DONE' $$dir.log | tail -n 5; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 # ASAP7 slow corner with RVT cells. The macro libraries come last because they

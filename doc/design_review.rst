@@ -12,7 +12,8 @@ Design Review
 The plan of units, storage and rules was checked by working concrete cases
 through it. The table below lists each fault that was shown with a failing
 case, its severity, the fix taken into the design and the specification, and
-the test or run that covers it. A row whose test is not yet written says so.
+the test or run that covers it. Tests are named as in the test lists of the
+regression, and a unit named alone stands for its unit testbench.
 
 ===== ================================================ ======== ================================================ ==============================
 ID    Failing case                                     Severity Fix                                              Test or run
@@ -36,11 +37,11 @@ R5    Smoothing by right shift stops short of a steady Medium   The smoothed val
 R6    The terminal and Es/N0 stores as 8,192-deep      High     Only fields that ingest reads and writes sit in  esn0_rules, oc_term and oc_mcs units; make synth
       two-port arrays need 192 register-file macros.            two-port RAM, packed into 64-bit rows; logon
                                                                 fields and RBDC rate and stamp use one-port RAM.
-R7    Appending each tid at its list tail rewrites     Medium   The scan runs from the highest tid down and      Not yet written
+R7    Appending each tid at its list tail rewrites     Medium   The scan runs from the highest tid down and      demand_full (hold and scan cycles), oc_alloc unit
       another row per list and quadruples the scan.             inserts at list heads; closures follow the scan.
 R8    Holding every command during the scan drops      Medium   Only logon and logoff wait during the scan, and  cmd_queue
       commands with SLVERR during a logon burst.                the hold window is stated in the specification.
-R9    A weight-0 group with demand above its           High     A weight-0 group takes no part in the weighted   Not yet written
+R9    A weight-0 group with demand above its           High     A weight-0 group takes no part in the weighted   weight_zero, oc_alloc unit
       guarantee keeps the weighted pass from ending.            and FCA passes, and a round that changes
                                                                 nothing ends the pass.
 R10   A faded terminal gets no bursts, so it sends no  High     Payload 0 disables a MODCOD, and a terminal with esn0_rules, usable_class
@@ -53,7 +54,7 @@ R12   The guard keeps a terminal to every other slot   Medium   No change; the l
       5.
 S1    Seven reports just above H and one outlier       Medium   H rises to the minimum smoothed value of the run esn0_rules, oc_mcs unit
       raise H to the outlier's level after N reports.           of reports above it, not to the latest value.
-S2    Weighted round robin restarts at group 0 in      High     Each weighted pass keeps its start group and the Not yet written
+S2    Weighted round robin restarts at group 0 in      High     Each weighted pass keeps its start group and the deficit_carry, deficit_guarantee, oc_alloc unit
       every plan and starves the higher groups.                 deficits across plans, restored on abort.
 S3    Realignment moves next_target back and plans     High     next_target is kept on realignment when it lies  time_jump, oc_seq unit
       superframes twice, or forward and leaves them             within twice the lead, so the lead and late-skip

@@ -95,6 +95,9 @@ report_cell_usage               > [file join $reports cells.rpt]
 report_estimate -path_count 4   > [file join $reports estimate.rpt]
 report_checks -path_count 5     > [file join $reports paths.rpt]
 report_checks -path_count 100 -format end > [file join $reports endpoints.rpt]
+# Endpoints within 150 ps of the clock, before buffering
+report_checks -path_count 100000 -slack_max 150 -format end \
+                                > [file join $reports near.rpt]
 report_check_types              > [file join $reports design_rules.rpt]
 report_memories                 > [file join $reports memories.rpt]
 

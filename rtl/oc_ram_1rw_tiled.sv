@@ -17,52 +17,10 @@ module oc_ram_1rw_tiled #(
   // ---------------------------------------------------------------------------
   // Macro choice
   // ---------------------------------------------------------------------------
-  localparam int unsigned NumMacros = 4;
-
-  // Each macro counts as its bits plus 8 kbit of periphery, so that a few
-  // large macros win over many small ones of equal capacity.
-  localparam int unsigned MacroOverhead = 8192;
-
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0:       return 2048;
-      1:       return 256;
-      2:       return 256;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0:       return 39;
-      1:       return 256;
-      2:       return 32;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_cost(int unsigned index);
-    int unsigned banks;
-    int unsigned slices;
-    banks  = (Depth + macro_depth(index) - 1) / macro_depth(index);
-    slices = (Width + macro_width(index) - 1) / macro_width(index);
-    return banks * slices * (macro_depth(index) * macro_width(index) + MacroOverhead);
-  endfunction
-
-  function automatic int unsigned cheapest_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned index = 1; index < NumMacros; index++) begin
-      if (macro_cost(index) < macro_cost(best)) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Macro = cheapest_macro();
-  localparam int unsigned MacroDepth = macro_depth(Macro);
-  localparam int unsigned MacroWidth = macro_width(Macro);
+  localparam oc_ram_pkg::ram_port_e Port = oc_ram_pkg::SinglePort;
+  localparam int unsigned Macro = oc_ram_pkg::cheapest_macro(Port, Depth, Width);
+  localparam int unsigned MacroDepth = oc_ram_pkg::macro_depth(Port, Macro);
+  localparam int unsigned MacroWidth = oc_ram_pkg::macro_width(Port, Macro);
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Banks = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Slices = (Width + MacroWidth - 1) / MacroWidth;

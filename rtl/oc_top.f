@@ -10,6 +10,7 @@ rtl/oc_scan_if.sv
 rtl/oc_tables_if.sv
 rtl/oc_termcmd_if.sv
 rtl/oc_fifo.sv
+rtl/oc_ram_pkg.sv
 rtl/oc_ram_1rw.sv
 rtl/oc_ram_1rw_tiled.sv
 rtl/oc_ram_1r1w.sv

@@ -6,6 +6,7 @@ rtl/oc_plan_ctrl_if.sv
 rtl/oc_tables_if.sv
 rtl/oc_event_if.sv
 rtl/oc_fifo.sv
+rtl/oc_ram_pkg.sv
 rtl/oc_ram_1rw.sv
 rtl/oc_ram_1rw_tiled.sv
 rtl/oc_alloc_scan.sv

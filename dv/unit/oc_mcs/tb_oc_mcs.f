@@ -4,6 +4,7 @@ rtl/oc_scan_if.sv
 rtl/oc_tables_if.sv
 rtl/oc_event_if.sv
 rtl/oc_fifo.sv
+rtl/oc_ram_pkg.sv
 rtl/oc_ram_1r1w.sv
 rtl/oc_ram_1r1w_tiled.sv
 rtl/oc_mcs_store.sv

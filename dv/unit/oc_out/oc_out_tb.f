@@ -3,6 +3,7 @@ rtl/oc_planwr_if.sv
 rtl/oc_plan_ctrl_if.sv
 rtl/oc_event_if.sv
 rtl/oc_fifo.sv
+rtl/oc_ram_pkg.sv
 rtl/oc_ram_1rw.sv
 rtl/oc_ram_1rw_tiled.sv
 rtl/oc_out_first.sv

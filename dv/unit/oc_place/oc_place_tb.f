@@ -3,6 +3,7 @@ rtl/oc_burst_if.sv
 rtl/oc_planwr_if.sv
 rtl/oc_plan_ctrl_if.sv
 rtl/oc_tables_if.sv
+rtl/oc_ram_pkg.sv
 rtl/oc_ram_1rw.sv
 rtl/oc_ram_1rw_tiled.sv
 rtl/oc_place_prio.sv

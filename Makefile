@@ -51,10 +51,9 @@ elab:
 # -----------------------------------------------------------------------------
 # Regression
 # -----------------------------------------------------------------------------
-# Each line of the test list holds a name, a simulator (sim or verilator), a
-# seed and further words: +plusargs for the run, -D and -G for the build, and
-# --random-init to start the design from random values, which Verilator always
-# does. The test name reaches the testbench as +TEST=NAME.
+# dv/tests/run.sh reads both lists and runs every line side by side, JOBS at a
+# time. The test name reaches the testbench as +TEST=NAME.
+JOBS ?= $(shell nproc)
 VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint \
                    -Wno-style --x-assign unique --x-initial unique \
                    --top-module $(TB_TOP) -j 2
@@ -64,51 +63,11 @@ $(BUILD)/sim.f: $(RTL_LIST) dv/macros.f dv/checkers.f $(wildcard $(TB_LIST))
 	@printf '%s\n' $(RTL) $(MODELS) $(CHECKERS) "-f $(TB_LIST)" > $@
 
 test: $(BUILD)/sim.f
-	@pass=0; fail=0; built=" "; list=$(TEST_LIST); \
-	[ -f $$list ] || { echo "test: no $$list"; list=/dev/null; }; \
-	while read -r name simulator seed words; do \
-	  case "$$name" in ""|\#*) continue ;; esac; \
-	  plusargs=""; options=""; random_init=0; known=0; status=0; \
-	  log=$(BUILD_LOG)/test_$${name}_$${simulator}_$$seed.log; \
-	  for word in $$words; do \
-	    case "$$word" in \
-	      +*) plusargs="$$plusargs $$word" ;; \
-	      -D*|-G*) options="$$options $$word" ;; \
-	      --random-init) random_init=1 ;; \
-	      --known-issue) known=1 ;; \
-	      *) echo "unknown word $$word" > $$log; status=1 ;; \
-	    esac; \
-	  done; \
-	  if [ $$status -ne 0 ]; then true; \
-	  elif [ "$$simulator" = sim ] || [ "$$simulator" = $(SIM_NAME) ]; then \
-	    [ $$random_init -eq 0 ] || options="$$options $(call sim_random_init,$$seed,oc_top)"; \
-	    $(call sim_run,$(BUILD)/sim.f,$(TB_TOP),$$seed,$$options +TEST=$$name $$plusargs) \
-	      < /dev/null > $$log 2>&1 || status=1; \
-	  elif [ "$$simulator" = verilator ]; then \
-	    dir=$(BUILD)/verilator/$$(echo "$$options" | cksum | cut -d' ' -f1); \
-	    case "$$built" in *" $$dir "*) ;; \
-	      *) built="$$built$$dir "; rm -rf $$dir; mkdir -p $(BUILD)/verilator; \
-	         $(VERILATOR_BUILD) -f $(BUILD)/sim.f $$options -Mdir $$dir \
-	           < /dev/null > $$dir.log 2>&1 || echo "see $$dir.log" ;; \
-	    esac; \
-	    if [ -x $$dir/V$(TB_TOP) ]; then \
-	      $$dir/V$(TB_TOP) +TEST=$$name +verilator+seed+$$seed \
-	        +verilator+rand+reset+2 $$plusargs < /dev/null > $$log 2>&1 || status=1; \
-	    else echo "build failed, see $$dir.log" > $$log; status=1; fi; \
-	  else echo "unknown simulator $$simulator" > $$log; status=1; fi; \
-	  if [ $$status -eq 0 ]; then pass=$$((pass + 1)); echo "PASS $$name $$simulator $$seed"; \
-	  elif [ $$known -eq 1 ]; then echo "KNOWN ISSUE $$name $$simulator $$seed ($$log)"; \
-	  else fail=$$((fail + 1)); echo "FAIL $$name $$simulator $$seed ($$log)"; fi; \
-	done < $$list; \
-	while read -r name filelist top seed plusargs; do \
-	  case "$$name" in ""|\#*) continue ;; esac; \
-	  log=$(BUILD_LOG)/unit_$${name}_$$seed.log; \
-	  if $(call sim_run,$$filelist,$$top,$$seed,$$plusargs) < /dev/null > $$log 2>&1; then \
-	    pass=$$((pass + 1)); echo "PASS $$name unit $$seed"; \
-	  else fail=$$((fail + 1)); echo "FAIL $$name unit $$seed ($$log)"; fi; \
-	done < $(UNIT_LIST); \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@BUILD=$(BUILD) JOBS=$(JOBS) TB_TOP=$(TB_TOP) TEST_LIST=$(TEST_LIST) UNIT_LIST=$(UNIT_LIST) \
+	  SIM_NAME=$(SIM_NAME) VERILATOR_BUILD='$(VERILATOR_BUILD)' \
+	  TEST_SIM='$(call sim_run,{list},{top},{seed},{args})' \
+	  TEST_RANDOM_INIT='$(call sim_random_init,{seed},oc_top)' \
+	  dv/tests/run.sh
 
 clean:
 	rm -rf $(BUILD)
@@ -121,7 +80,7 @@ clean:
 # is left out of the figures and named in the output.
 COV_BUILD := build/coverage
 COV_FLAGS := --coverage-line --coverage-user
-COV_JOBS := 2
+COV_JOBS := $(JOBS)
 COV_MINIMUM := 90
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_REPORT := python3 dv/coverage/report.py --rtl $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) \
@@ -193,27 +152,7 @@ FORMAL_PROOFS := oc_cmd:safety oc_cmd:bound oc_cmd:cover \
 .PHONY: formal
 
 formal:
-	@rm -rf $(FORMAL_BUILD); mkdir -p $(FORMAL_BUILD)
-	@pass=0; fail=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  file=$${proof%%:*}; task=$${proof#*:}; dir=$(CURDIR)/$(FORMAL_BUILD)/$${file}_$$task; \
-	  start=$$(date +%s); \
-	  if (cd formal && sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; then \
-	    status=PASS; pass=$$((pass + 1)); else status=FAIL; fail=$$((fail + 1)); fi; \
-	  mode=$$(sed -n 's/^mode //p' $$dir/config.sby 2>/dev/null); \
-	  depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
-	  sizes=$$(grep -o -e '-G [A-Za-z]*=[0-9]*' $$dir/model/design.ys 2>/dev/null \
-	    | sed 's/-G //' | paste -s -d ' '); \
-	  case "$$mode" in \
-	    prove) kind="unbounded by k-induction of depth $$depth" ;; \
-	    cover) kind="bounded cover to depth $$depth" ;; \
-	    *) kind="no result" ;; \
-	  esac; \
-	  echo "$$status $$file $$task: $$kind, $$sizes, $$(( $$(date +%s) - start )) s"; \
-	  [ $$status = PASS ] || grep -E 'failed assertion|unreached|ERROR|DONE' $$dir.log | tail -n 5; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@FORMAL_BUILD=$(FORMAL_BUILD) JOBS=$(JOBS) formal/run.sh $(FORMAL_PROOFS)
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -255,6 +194,6 @@ synth:
 # Runs the table rows of the units listed in dv/mutants/units.txt, each on a
 # copy of the sources, against the test named in its row.
 mutants:
-	MUTANT_ELAB='$(call sim_elab,{list},{top})' \
+	JOBS=$(JOBS) MUTANT_ELAB='$(call sim_elab,{list},{top})' \
 	MUTANT_SIM='$(call sim_run,{list},{top},{seed},{args})' \
 	  dv/mutants/run.sh

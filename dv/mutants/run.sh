@@ -9,8 +9,10 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/table.tsv
 units=${MUTANT_UNITS:-$(sed 's/#.*//' dv/mutants/units.txt)}
+jobs=${JOBS:-$(nproc)}
 work=build/mutants
 : "${MUTANT_ELAB:?}" "${MUTANT_SIM:?}"
+export units work
 
 expand() {
   local template=$1 list=$2 top=$3 seed=$4 args=$5
@@ -20,31 +22,26 @@ expand() {
   printf '%s' "${template//\{args\}/$args}"
 }
 
-killed=0
-survived=0
-broken=0
-waived=0
-mkdir -p "$work"
-
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" != id ] || continue
-  case " $(echo $units) " in *" $unit "*) ;; *) continue ;; esac
+# -----------------------------------------------------------------------------
+# One mutant
+# -----------------------------------------------------------------------------
+# Writes one line to its folder's result file: a verdict word and the message.
+run_mutant() {
+  local id=$1 unit=$2 kind=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local dir=$work/$id reason actual list top seed args status
+  rm -rf "$dir"
+  mkdir -p "$dir"
   if reason=$(grep -P "^$id\t" dv/mutants/waivers.tsv | cut -f2) && [ -n "$reason" ]; then
-    echo "$id $unit $kind: waived, $reason"
-    waived=$((waived + 1))
-    continue
+    echo "waived $id $unit $kind: waived, $reason" >"$dir.result"
+    return
   fi
 
   # Copy and apply
-  dir=$work/$id
-  rm -rf "$dir"
-  mkdir -p "$dir"
   cp -r rtl dv Makefile tools lint "$dir"/
   actual=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//')
   if [ "$actual" != "$old" ]; then
-    echo "$id $unit: line $file:$line no longer holds the drawn text"
-    broken=$((broken + 1))
-    continue
+    echo "broken $id $unit: line $file:$line no longer holds the drawn text" >"$dir.result"
+    return
   fi
   awk -v number="$line" -v text="$new" \
     'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
@@ -59,22 +56,54 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
     top=tb_top
   fi
   if ! (cd "$dir" && eval "$(expand "$MUTANT_ELAB" "$list" "$top" "$seed" "")") >"$dir/elab.log" 2>&1; then
-    echo "$id $unit: does not build"
-    broken=$((broken + 1))
-    continue
+    echo "broken $id $unit: does not build" >"$dir.result"
+    return
   fi
   (cd "$dir" && timeout 900 bash -c "$(expand "$MUTANT_SIM" "$list" "$top" "$seed" "$args")") \
     >"$dir/sim.log" 2>&1
   status=$?
   if [ $status -eq 0 ] || [ $status -eq 124 ]; then
     # A wall-clock time-out is no kill; only the testbench watchdog counts.
-    echo "$id $unit $kind: SURVIVED ($file:$line, $test, exit $status)"
-    survived=$((survived + 1))
+    echo "survived $id $unit $kind: SURVIVED ($file:$line, $test, exit $status)" >"$dir.result"
   else
-    echo "$id $unit $kind: killed"
-    killed=$((killed + 1))
+    echo "killed $id $unit $kind: killed" >"$dir.result"
   fi
+}
+export -f expand run_mutant
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+mkdir -p "$work"
+selected=$work/selected.tsv
+: >"$selected"
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ "$id" != id ] || continue
+  case " $(echo $units) " in *" $unit "*) ;; *) continue ;; esac
+  rm -f "$work/$id.result"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" \
+    "$test" >>"$selected"
 done <"$table"
+
+tr '\t' '\n' <"$selected" | xargs -d '\n' -n 8 -P "$jobs" bash -c 'run_mutant "$@"' run
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+killed=0
+survived=0
+broken=0
+waived=0
+while IFS=$'\t' read -r id rest; do
+  result=$(cat "$work/$id.result" 2>/dev/null || echo "broken $id: no result")
+  echo "${result#* }"
+  case "${result%% *}" in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) broken=$((broken + 1)) ;;
+  esac
+done <"$selected"
 
 echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built or line gone"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -9,6 +9,7 @@ class oc_env;
   oc_axil_master       axil;
   oc_ingest_driver     ingest;
   oc_hub_driver        hub;
+  oc_hub_monitor       monitor;
   oc_plan_sink         plan_sink;
   oc_list_sink         list_sink;
   oc_ref_model         model;
@@ -25,6 +26,9 @@ class oc_env;
   int unsigned         last_plan_cycles;
   int unsigned         vbdc_checks;
 
+  // current_sf at the start of each predicted plan, by target
+  sf_t                 plan_start_sf    [sf_t];
+
   function new(int unsigned terminals, virtual oc_sys_tb_if sys, virtual oc_axil_tb_if axil_vif,
                virtual oc_ingest_tb_if ingest_vif, virtual oc_plan_tb_if plan_vif,
                virtual oc_list_tb_if list_vif, virtual oc_hub_tb_if hub_vif);
@@ -33,6 +37,7 @@ class oc_env;
     axil             = new(axil_vif);
     ingest           = new(ingest_vif);
     hub              = new(hub_vif);
+    monitor          = new(terminals, hub_vif, ingest_vif);
     scoreboard       = new();
     plan_sink        = new(plan_vif, scoreboard);
     list_sink        = new(list_vif, scoreboard);
@@ -64,6 +69,7 @@ class oc_env;
     list_sink.idle();
     fork
       hub.run();
+      monitor.run();
       plan_sink.run();
       list_sink.run();
     join_none
@@ -81,6 +87,8 @@ class oc_env;
   // Everything the block loses at reset
   function void forget();
     hub.stop();
+    monitor.starts.delete();
+    plan_start_sf.delete();
     model.reset();
     scoreboard.flush();
     want_responses.delete();
@@ -270,7 +278,7 @@ class oc_env;
     bit aborted;
     ingest.send(data, aborted);
     if (!aborted) begin
-      bit applied = model.ingest(data, hub.current_sf);
+      bit applied = model.ingest(data, monitor.cycle_sf);
       tb_note(2, "ingest", $sformatf("%016h %s", data, applied ? "applied" : "dropped"));
       messages++;
     end
@@ -294,7 +302,6 @@ class oc_env;
   endtask
 
   // Model plans for every target the block has started
-  // A plan is taken to have started lead superframes before its target.
   function void predict_through(sf_t next_target);
     int unsigned count = 0;
     while (model.next_target != next_target) begin
@@ -304,9 +311,35 @@ class oc_env;
         model.next_target = next_target;
         return;
       end
-      scoreboard.add_expected(model.plan(model.next_target, model.next_target - sf_t'(model.lead)));
+      scoreboard.add_expected(model.plan(model.next_target, start_of(model.next_target)));
       count++;
     end
+  endfunction
+
+  // current_sf at the start of the plan for target, from the oldest start
+  // seen at the ingest port. A started plan must lie within the lead and
+  // not before the late limit.
+  function sf_t start_of(sf_t target);
+    plan_start_t start;
+    if (monitor.starts.size() == 0) begin
+      tb_error("env", $sformatf("plan %06h predicted, but no plan start was seen", target));
+      return target - sf_t'(model.lead);
+    end
+    start = monitor.starts.pop_front();
+    if (!sf_after_or_at(start.sf + sf_t'(model.lead), target) ||
+        !sf_after_or_at(target, start.sf + sf_t'(model.late_limit())))
+      tb_error("env", $sformatf(
+               "plan %06h started in superframe %06h unit %0d, outside LEAD %0d and late limit %0d",
+               target,
+               start.sf,
+               start.unit,
+               model.lead,
+               model.late_limit()
+               ));
+    tb_note(1, "env", $sformatf(
+            "plan %06h started in superframe %06h unit %0d", target, start.sf, start.unit));
+    plan_start_sf[target] = start.sf;
+    return start.sf;
   endfunction
 
   // Waits until the plan of this superframe is done and no start can come
@@ -526,6 +559,8 @@ class oc_env;
         plan_sink.ready.stalls, plan_sink.ready.stalled_cycles, list_sink.ready.stalls,
         list_sink.ready.stalled_cycles, last_plan_cycles);
     $display("VBDC conservation checked %0d times", vbdc_checks);
+    $display("plan starts seen at the ingest port %0d, ingest ready low outside a scan %0d times",
+             monitor.start_count, monitor.short_stalls);
     $display("control outputs checked known in %0d cycles out of reset", tb_known_checks);
     if (tb_errors == 0) $display("PASS %s", tb_test_name);
     else $display("FAIL %s with %0d errors", tb_test_name, tb_errors);

@@ -12,6 +12,7 @@ package oc_tb_pkg;
   `include "oc_axil_master.svh"
   `include "oc_ingest_driver.svh"
   `include "oc_hub_driver.svh"
+  `include "oc_hub_monitor.svh"
   `include "oc_ref_state.svh"
   `include "oc_ref_placer.svh"
   `include "oc_ref_passes.svh"

@@ -329,11 +329,29 @@ class oc_test_early_logon extends oc_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// LEAD written while a plan computes, and a stall on a plan's last beat
+// LEAD written while a plan computes, a stall on a plan's last beat, and
+// RBDC requests that expire around the change
 // -----------------------------------------------------------------------------
 class oc_test_lead_change extends oc_test;
 
   localparam int unsigned StallCycles = 4000;
+
+  // RBDC terminals of group 31. Expiring and Lapsed are stamped two
+  // superframes before the change and Lasting one, so with RBDC_TIMEOUT 2
+  // the first two are found expired in the plan computing at the change and
+  // Lasting in the first plan started a superframe later. Expiring is renewed
+  // in its expiry superframe while that plan computes.
+  localparam int unsigned RbdcTimeout = 2;
+  localparam int unsigned RbdcKbps    = 600;
+  localparam int unsigned Expiring    = 64;
+  localparam int unsigned Lasting     = 65;
+  localparam int unsigned Lapsed      = 66;
+
+  sf_t                    change_sf;
+  sf_t                    changed_plan;
+  sf_t                    stamp         [int unsigned];
+  sf_t                    renewal_stamp;
+  int unsigned            rbdc_checks;
 
   function new(oc_env env);
     super.new(env);
@@ -344,15 +362,25 @@ class oc_test_lead_change extends oc_test;
     cfg.commit_percent = 0;
   endfunction
 
+  // Returns current_sf in the cycle the message was taken
+  task send_rbdc(int unsigned tid, output sf_t taken);
+    env.send_message(oc_ingest_driver::message(MsgRbdc, tid, RbdcKbps));
+    taken = env.monitor.cycle_sf;
+  endtask
+
   // Returns the target of the plan that was computing when LEAD was written
-  // and PLANS_DONE from before its start
-  task lead_in_plan(int unsigned lead, output sf_t computing, output logic [31:0] done_before);
+  // and PLANS_DONE from before its start. With renew set, Lasting is stamped
+  // in the quiet window before, and Expiring is renewed after the scan.
+  task lead_in_plan(int unsigned lead, output sf_t computing, output logic [31:0] done_before,
+                    input bit renew = 1'b0);
     logic            [31:0] status;
     logic            [31:0] done_after;
     longint unsigned        begin_cycle;
     bit                     ok;
 
     env.wait_window(ok);
+    if (renew) send_rbdc(Lasting, stamp[Lasting]);
+    env.ingest.stop();
     env.read_counter(CntPlansDone, done_before);
     env.check_window_end();
     @(env.hub.superframe_started);
@@ -360,6 +388,12 @@ class oc_test_lead_change extends oc_test;
     begin_cycle = env.sys.cycle;
     do env.read_reg(RegStatus, status); while (!status[2] && env.sys.cycle - begin_cycle < 4000);
     env.wait_plan_computing(computing);
+    if (renew) begin
+      send_rbdc(Expiring, renewal_stamp);
+      env.ingest.stop();
+      change_sf     = env.plan_start_sf[computing];
+      changed_plan  = computing;
+    end
     env.oc_lead(lead);
     env.read_counter(CntPlansDone, done_after);
     env.axil.max_delay = cfg.axi_delay;
@@ -383,7 +417,14 @@ class oc_test_lead_change extends oc_test;
     longint unsigned        begin_cycle;
     bit                     ok;
 
-    lead_in_plan(7, computing, done_before);
+    env.wait_window(ok);
+    send_rbdc(Expiring, stamp[Expiring]);
+    send_rbdc(Lapsed, stamp[Lapsed]);
+    env.ingest.stop();
+    env.check_window_end();
+    @(env.hub.superframe_started);
+
+    lead_in_plan(7, computing, done_before, 1'b1);
     env.plan_sink.stall_last_beat(computing + 1, StallCycles);
     begin_cycle = env.sys.cycle;
     while (env.plan_sink.last_beat_waited < StallCycles * 3 / 4 &&
@@ -425,6 +466,71 @@ class oc_test_lead_change extends oc_test;
       );
   endtask
 
+  // ---------------------------------------------------------------------------
+  // RBDC age across the change
+  // ---------------------------------------------------------------------------
+  // The request is live when current_sf at the plan's start, as seen at the
+  // ingest port, lies less than RBDC_TIMEOUT after its stamp.
+  function bit rbdc_live(sf_t target, int unsigned tid);
+    sf_t request = (tid == Expiring && target != changed_plan - 1'b1 && target != changed_plan) ?
+        renewal_stamp : stamp[tid];
+    return sf_t'(env.plan_start_sf[target] - request) < RbdcTimeout;
+  endfunction
+
+  task check_rbdc_age();
+    int unsigned tids           [3] = '{Expiring, Lasting, Lapsed};
+    bit          lasting_expired = 1'b0;
+    oc_plan_txn  plan;
+
+    for (sf_t target = changed_plan - 1'b1; target != changed_plan + 6; target++) begin
+      env.wait_emitted(target, plan);
+      if (plan == null || !env.plan_start_sf.exists(target)) begin
+        tb_error("lead", $sformatf("no start or no emission seen for plan %06h", target));
+        continue;
+      end
+      foreach (tids[i]) begin
+        int unsigned count = 0;
+        bit          live;
+        if (tids[i] == Lasting && target == changed_plan - 1'b1) continue;
+        live = rbdc_live(target, tids[i]);
+        foreach (plan.entries[j])
+          if (plan.entries[j].tid == tids[i] && plan.entries[j].category == CatRbdc) count++;
+        if ((count > 0) != live)
+          tb_error("lead", $sformatf(
+                   "plan %06h started in %06h: tid %0d has %0d RBDC bursts, request %s",
+                   target,
+                   env.plan_start_sf[target],
+                   tids[i],
+                   count,
+                   live ? "live" : "expired"
+                   ));
+        if (tids[i] == Lasting && !live) lasting_expired = 1'b1;
+        rbdc_checks++;
+      end
+      tb_note(0, "lead", $sformatf(
+              "plan %06h started in %06h: RBDC live for Expiring %0d Lasting %0d Lapsed %0d",
+              target,
+              env.plan_start_sf[target],
+              rbdc_live(target, Expiring),
+              target == changed_plan - 1'b1 ? 0 : rbdc_live(target, Lasting),
+              rbdc_live(target, Lapsed)
+              ));
+    end
+
+    // The cases must have been reached
+    if (!rbdc_live(changed_plan - 1'b1, Expiring) || rbdc_live(changed_plan, Expiring) ||
+        !rbdc_live(changed_plan + 1'b1, Expiring) || !rbdc_live(changed_plan, Lasting) ||
+        !rbdc_live(changed_plan + 1'b1, Lasting) || !lasting_expired)
+      tb_error("lead", $sformatf(
+               "RBDC cases not reached: change in %06h, stamps %06h %06h %06h, renewal %06h",
+               change_sf,
+               stamp[Expiring],
+               stamp[Lasting],
+               stamp[Lapsed],
+               renewal_stamp
+               ));
+  endtask
+
   // Planning pauses until the target comes within the shorter lead
   task shorter_lead();
     sf_t         computing;
@@ -456,17 +562,22 @@ class oc_test_lead_change extends oc_test;
     bit ok;
 
     bring_up();
+    env.write_reg(RegRbdcTimeout, RbdcTimeout);
     stage_modcod_ladder();
     env.oc_stage_carrier(0, 0, 1'b1);
     env.oc_stage_carrier(1, 1, 1'b1);
     env.oc_stage_carrier(2, 4, 1'b1);
+    env.oc_stage_group(31, 200, 200, 0);
     env.oc_commit(cfg.first_sf);
     fixed_population(64);
+    for (int unsigned tid = Expiring; tid <= Lapsed; tid++) env.oc_logon(tid, 31, 0, 4096, 0);
+    env.collect_responses();
     env.start_time(cfg.first_sf);
     run_superframes(2, 1'b0);
 
     longer_lead();
-    run_superframes(2, 1'b0);
+    run_superframes(3, 1'b0);
+    check_rbdc_age();
     shorter_lead();
 
     // Back to the first lead between plans
@@ -475,6 +586,8 @@ class oc_test_lead_change extends oc_test;
     env.check_window_end();
     run_superframes(3, 1'b0);
     env.finish();
+    $display("lead figure: RBDC age checked for %0d terminal plans around the change in %06h",
+             rbdc_checks, change_sf);
   endtask
 
 endclass

@@ -495,13 +495,15 @@ class oc_env;
   endtask
 
   // Bytes in = granted + dropped + discarded + clipped + backlog, read
-  // between plans with no plan waiting for emission
+  // between plans with no plan waiting for emission. The counters wrap, so
+  // the sums are compared modulo 2^32.
   task check_vbdc_conservation();
     logic            [31:0] granted;
     logic            [31:0] dropped;
     logic            [31:0] discarded;
     logic            [31:0] clipped;
     longint unsigned        backlog = model.passes.backlog_total();
+    longint unsigned        twice = model.passes.settle_shortfall + model.passes.pending_shortfall();
     read_counter(CntVbdcGranted, granted);
     read_counter(CntVbdcDropped, dropped);
     read_counter(CntVbdcDiscarded, discarded);
@@ -510,13 +512,13 @@ class oc_env;
 
     // A VBDC_LIMIT lowered below a backlog clips bytes that a plan has already
     // granted, and their settlement then finds too little backlog. Those
-    // bytes are counted twice, so the model's shortfall is added to the input.
-    if (32'(model.vbdc_in + model.passes.settle_shortfall) !=
-        32'(granted + dropped + discarded + clipped + backlog))
+    // bytes are counted twice, both those settled and those still pending,
+    // so the model's shortfall is added to the input.
+    if (32'(model.vbdc_in + twice) != 32'(granted + dropped + discarded + clipped + backlog))
       tb_error("vbdc", $sformatf(
-               "%0d bytes in (%0d short at settlement), granted %0d dropped %0d discarded %0d clipped %0d backlog %0d",
+               "%0d bytes in (%0d counted twice), granted %0d dropped %0d discarded %0d clipped %0d backlog %0d",
                model.vbdc_in,
-               model.passes.settle_shortfall,
+               twice,
                granted,
                dropped,
                discarded,

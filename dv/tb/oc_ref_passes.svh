@@ -107,6 +107,14 @@ class oc_ref_passes;
     return sum;
   endfunction
 
+  // Pending grants that the next scan will find too little backlog for
+  function longint unsigned pending_shortfall();
+    longint unsigned sum = 0;
+    foreach (model.term[t])
+    if (settle[t] > model.term[t].backlog) sum += settle[t] - model.term[t].backlog;
+    return sum;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Plan
   // ---------------------------------------------------------------------------

@@ -165,6 +165,10 @@ task automatic run_test(oc_env env);
       oc_test_realign_drain t = new(env);
       test = t;
     end
+    "vbdc_limit": begin
+      oc_test_vbdc_limit t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -1229,3 +1229,174 @@ class oc_test_hold_commands extends oc_test_demand;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// VBDC conservation at the largest backlog and a lowered limit
+// -----------------------------------------------------------------------------
+class oc_test_vbdc_limit extends oc_test_demand;
+
+  localparam int unsigned MaxBytes    = 24'hFF_FFFF;
+  localparam int unsigned LowLimit    = 5000;
+  localparam int unsigned Repeats     = 65;
+  localparam int unsigned GroupBursts = 40;
+
+  // Drained and Refilled are settled to zero under the lowered limit, Leaver
+  // logs off with its backlog, and Overflow clips more than 2^24 - 1 bytes
+  // with one message at the end.
+  localparam int unsigned Drained     = 10;
+  localparam int unsigned Refilled    = 11;
+  localparam int unsigned Overflow    = 12;
+  localparam int unsigned Leaver      = 13;
+
+  function new(oc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    cfg.stall_ppm = 0;
+  endfunction
+
+  static function longint unsigned granted_to(oc_plan_txn plan, int unsigned tid);
+    longint unsigned bytes = 0;
+    if (plan == null) return 0;
+    foreach (plan.entries[i]) if (plan.entries[i].tid == tid) bytes += plan.entries[i].vbdc_bytes;
+    return bytes;
+  endfunction
+
+  task check_granted(oc_plan_txn plan, int unsigned tid, longint unsigned want);
+    if (plan != null && granted_to(plan, tid) != want)
+      tb_error("vbdc", $sformatf(
+               "sf %06h tid %0d: %0d bytes granted, want %0d",
+               plan.sf,
+               tid,
+               granted_to(
+                   plan, tid
+               ),
+               want
+               ));
+  endtask
+
+  // VBDC_CLIPPED against the model, modulo 2^32
+  task read_clipped(output logic [31:0] value, output logic [31:0] short);
+    repeat (8) @(posedge env.sys.clk);
+    env.read_counter(CntVbdcClipped, value);
+    short = 32'(env.model.counter[CntVbdcClipped]) - value;
+  endtask
+
+  virtual task body();
+    oc_plan_txn             plan;
+    logic            [31:0] clipped;
+    logic            [31:0] short;
+    longint unsigned        discarded_before;
+    longint unsigned        discarded_after;
+    longint unsigned        discard;
+    longint unsigned        clip;
+    bit                     ok;
+
+    bring_up();
+    env.write_reg(RegEsn0Init, esn0_word(HighEsn0));
+    env.write_reg(RegFcaMax, 0);
+    env.write_reg(RegVbdcLimit, MaxBytes);
+    env.read_reg(RegVbdcLimit, clipped);
+    stage_modcod_ladder();
+    env.oc_stage_carrier(0, 0, 1'b1);
+    env.oc_stage_group(0, GroupBursts, GroupBursts, 1);
+    env.oc_commit(cfg.first_sf);
+    for (int unsigned tid = Drained; tid <= Leaver; tid++) env.oc_logon(tid, 0, 0, 0, 0);
+    env.collect_responses();
+    env.start_time(cfg.first_sf);
+
+    // Largest backlog everywhere, then enough clipped bytes to wrap the counter
+    env.wait_window(ok);
+    for (int unsigned tid = Drained; tid <= Leaver; tid++)
+      for (int unsigned i = 0; i <= Repeats; i++) send_vbdc(tid, MaxBytes);
+    env.ingest.stop();
+    read_clipped(clipped, short);
+    if (short != 0)
+      tb_error("vbdc", $sformatf(
+               "VBDC_CLIPPED %0d after filling, model %0d modulo 2^32",
+               clipped,
+               env.model.counter[CntVbdcClipped]
+               ));
+    if (env.model.counter[CntVbdcClipped] < 64'h1_0000_0000)
+      tb_error("vbdc", "VBDC_CLIPPED was meant to wrap while filling");
+    conservation_point();
+    next_plan(plan);
+    for (int unsigned tid = Drained; tid <= Leaver; tid++)
+      check_granted(plan, tid, GroupBursts / 4 * TopPayload);
+    next_plan(plan);
+
+    // Limit lowered below the grants waiting to be settled
+    env.write_reg(RegVbdcLimit, LowLimit);
+    send_vbdc(Drained, 0);
+    send_vbdc(Refilled, 100);
+    env.ingest.stop();
+    read_clipped(clipped, short);
+    if (short != 0)
+      tb_error("vbdc", $sformatf(
+               "VBDC_CLIPPED %0d after lowering the limit, model %0d modulo 2^32",
+               clipped,
+               env.model.counter[CntVbdcClipped]
+               ));
+    if (env.model.passes.pending_shortfall() == 0)
+      tb_error("vbdc", "no grant is waiting above the lowered limit");
+    conservation_point();
+    next_plan(plan);
+    if (env.model.passes.settle_shortfall == 0)
+      tb_error("vbdc", "settlement never stopped at zero");
+    check_granted(plan, Drained, 0);
+    check_granted(plan, Refilled, 0);
+
+    // Under the lowered limit, Refilled clipping 2,000 bytes
+    send_vbdc(Drained, 3000);
+    send_vbdc(Refilled, 3000);
+    send_vbdc(Refilled, 4000);
+    env.ingest.stop();
+    conservation_point();
+    next_plan(plan);
+    check_granted(plan, Drained, 3000);
+    check_granted(plan, Refilled, LowLimit);
+    next_plan(plan);
+
+    // Logoff with a backlog far above the limit
+    read_count(CntVbdcDiscarded, discarded_before);
+    discard = env.model.term[Leaver].backlog - env.model.passes.settle[Leaver];
+    env.oc_logoff(Leaver);
+    env.collect_responses();
+    conservation_point();
+    next_plan(plan);
+    read_count(CntVbdcDiscarded, discarded_after);
+    if (discarded_after - discarded_before != discard)
+      tb_error("vbdc", $sformatf(
+               "VBDC_DISCARDED rose by %0d at the logoff, want %0d",
+               discarded_after - discarded_before,
+               discard
+               ));
+    check_granted(plan, Leaver, 0);
+
+    // One message clipping more than 2^24 - 1 bytes
+    clip = longint'(env.model.term[Overflow].backlog) + MaxBytes - LowLimit;
+    if (clip <= MaxBytes)
+      tb_error("vbdc", $sformatf("tid %0d would clip only %0d bytes", Overflow, clip));
+    send_vbdc(Overflow, MaxBytes);
+    env.ingest.stop();
+    read_clipped(clipped, short);
+    if (short == 32'(clip - MaxBytes))
+      tb_error("vbdc", $sformatf(
+               "one message clipped %0d bytes and VBDC_CLIPPED is short by %0d, exactly the excess over 2^24 - 1",
+               clip,
+               short
+               ));
+    else if (short != 0)
+      tb_error("vbdc", $sformatf(
+               "one message clipped %0d bytes and VBDC_CLIPPED is short by %0d", clip, short));
+    $display(
+        "vbdc figure: %0d bytes in, %0d counted twice, VBDC_CLIPPED %0d (model %0d), one message clipped %0d",
+        env.model.vbdc_in,
+        env.model.passes.settle_shortfall + env.model.passes.pending_shortfall(), clipped,
+        env.model.counter[CntVbdcClipped], clip);
+    next_plan(plan);
+    env.finish();
+  endtask
+
+endclass

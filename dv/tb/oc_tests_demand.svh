@@ -1285,6 +1285,7 @@ class oc_test_vbdc_limit extends oc_test_demand;
 
   virtual task body();
     oc_plan_txn             plan;
+    logic            [31:0] data;
     logic            [31:0] clipped;
     logic            [31:0] short;
     longint unsigned        discarded_before;
@@ -1297,7 +1298,7 @@ class oc_test_vbdc_limit extends oc_test_demand;
     env.write_reg(RegEsn0Init, esn0_word(HighEsn0));
     env.write_reg(RegFcaMax, 0);
     env.write_reg(RegVbdcLimit, MaxBytes);
-    env.read_reg(RegVbdcLimit, clipped);
+    env.read_reg(RegVbdcLimit, data);
     stage_modcod_ladder();
     env.oc_stage_carrier(0, 0, 1'b1);
     env.oc_stage_group(0, GroupBursts, GroupBursts, 1);

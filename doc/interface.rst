@@ -330,9 +330,11 @@ that is out of range, absent or leaving, or an ESN0 message with a class above
 5, is dropped and counted in INGEST_DROPPED.
 
 ``s_ingest_tready`` is low during reset, during the store sweep after reset
-(until STATUS.init_done), and during the hold of each plan (section 7.2).
-Otherwise the port takes one message per cycle, including consecutive messages
-for one terminal.
+(until STATUS.init_done), and during the hold of each plan (section 7.2). It is
+also low for exactly one cycle each time a LOGON or LOGOFF is executed in the
+terminal store, whatever its result code, because the command takes that
+cycle's slot of the store. Otherwise the port takes one message per cycle,
+including consecutive messages for one terminal.
 
 7 Plan Computation
 ==================
@@ -613,12 +615,15 @@ skipped as late. Before the first beat of a plan, when ``current_sf`` is at or
 after the plan's target, the plan is dropped on both streams, counted in
 PLANS_DROPPED with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. The
 next scan may already have settled those grants, so the terminals lose them,
-and VBDC conservation reads: bytes in = VBDC_GRANTED + VBDC_DROPPED +
-VBDC_DISCARDED + VBDC_CLIPPED + the backlog, counted at a plan start when no
-plan is waiting for emission. Clipping applies to the live backlog, which
-still holds bytes granted by a plan not yet settled. When VBDC_LIMIT is
-lowered below such a backlog, settlement stops at zero, and the bytes it could
-not take are counted both as granted and as clipped.
+and Clipping applies to the live backlog, which still holds bytes granted by a
+plan not yet settled. When VBDC_LIMIT is lowered below such a backlog,
+settlement stops at zero, and the bytes it could not take (the shortfall) are
+counted both as granted and as clipped. VBDC conservation therefore reads:
+bytes in + shortfall = VBDC_GRANTED + VBDC_DROPPED + VBDC_DISCARDED +
+VBDC_CLIPPED + the backlog, modulo 2^32, counted at a plan start when no plan
+is waiting for emission. The shortfall covers the settlements that have
+already stopped at zero and also the granted bytes of plans not yet settled
+that a clip has already taken from the backlog.
 
 11 Ordering Outcomes
 ====================

@@ -7,7 +7,8 @@ module oc_out_walk
 #(
     localparam int unsigned WordW      = 64,
     localparam int unsigned Words      = NumSlots / WordW,
-    localparam int unsigned WordIndexW = $clog2(Words)
+    localparam int unsigned WordIndexW = $clog2(Words),
+    localparam int unsigned BitIndexW  = $clog2(WordW)
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -24,87 +25,153 @@ module oc_out_walk
     input  logic                                       slot_taken
 );
 
-  logic                  busy;
+  // The walk runs in four registered stages (pick a word, fetch it, hold it
+  // ahead, present its slots). A stage moves whenever the next one is free or
+  // is being freed, so words with one slot each still give a slot every cycle.
   logic                  bank;
   logic                  cra_only;
-  logic                  loaded;
-  logic [WordIndexW-1:0] word_index;
+
+  logic [     Words-1:0] pending;
+  logic                  fetch_valid;
+  logic [WordIndexW-1:0] fetch_index;
+  logic                  ahead_valid;
+  logic [WordIndexW-1:0] ahead_index;
+  logic [     WordW-1:0] ahead_word;
   logic [     WordW-1:0] word;
+  logic [WordIndexW-1:0] word_index;
+  logic [ BitIndexW-1:0] bit_index;
 
   // ---------------------------------------------------------------------------
-  // Current word
+  // Lowest slot of each held word
   // ---------------------------------------------------------------------------
-  logic                  bit_found;
-  logic [           5:0] bit_index;
+  logic                  word_found;
+  logic [ BitIndexW-1:0] word_bit;
   logic [     WordW-1:0] word_rest;
-  logic                  take;
+  logic                  ahead_found;
+  logic [ BitIndexW-1:0] ahead_bit;
+  logic [     WordW-1:0] ahead_rest;
 
-  oc_out_first u_bit (
+  oc_out_first u_word_bit (
       .bits (word),
-      .found(bit_found),
-      .index(bit_index)
+      .found(word_found),
+      .index(word_bit)
   );
 
-  assign slot_valid = busy && loaded && bit_found;
-  assign slot       = {word_index, bit_index};
-  assign slot_bank  = bank;
-  assign take       = slot_valid && slot_taken;
-  assign word_rest  = word & ~(WordW'(1) << bit_index);
+  oc_out_first u_ahead_bit (
+      .bits (ahead_word),
+      .found(ahead_found),
+      .index(ahead_bit)
+  );
+
+  assign word_rest  = word & ~(WordW'(1) << word_bit);
+  assign ahead_rest = ahead_word & ~(WordW'(1) << ahead_bit);
+
+  // ---------------------------------------------------------------------------
+  // Stage moves
+  // ---------------------------------------------------------------------------
+  logic take;
+  logic present_free;
+  logic from_word;
+  logic from_ahead;
+  logic ahead_ready;
+  logic fetch_ready;
+
+  assign slot         = {word_index, bit_index};
+  assign slot_bank    = bank;
+  assign take         = slot_valid && slot_taken;
+  assign present_free = !slot_valid || take;
+  assign from_word    = present_free && word_found;
+  assign from_ahead   = present_free && !word_found && ahead_valid;
+  assign ahead_ready  = !ahead_valid || from_ahead;
+  assign fetch_ready  = !fetch_valid || ahead_ready;
 
   // ---------------------------------------------------------------------------
   // Next non-empty word
   // ---------------------------------------------------------------------------
-  // The next word is fetched in the cycle that takes the last bit of the
-  // current one, so a stream sees no bubble between words.
-  logic [     Words-1:0] summary;
-  logic [     Words-1:0] beyond;
-  logic                  next_found;
-  logic [WordIndexW-1:0] next_index;
-  logic                  need_word;
+  logic                  pick_found;
+  logic [WordIndexW-1:0] pick_index;
 
-  assign summary = cra_only ? cra_summary[bank] : valid_summary[bank];
-
-  always_comb begin
-    for (int index = 0; index < Words; index++) begin
-      beyond[index] = !loaded || (WordIndexW'(index) > word_index);
-    end
-  end
-
-  oc_out_first u_word (
-      .bits (summary & beyond),
-      .found(next_found),
-      .index(next_index)
+  oc_out_first u_pick (
+      .bits (pending),
+      .found(pick_found),
+      .index(pick_index)
   );
 
-  assign need_word = busy && (!loaded || (take && (word_rest == '0)));
+  // ---------------------------------------------------------------------------
+  // Word fetch
+  // ---------------------------------------------------------------------------
+  logic [WordW-1:0] fetched_word;
+
+  always_comb begin
+    if (cra_only) begin
+      fetched_word = cra_words[bank][fetch_index];
+    end else begin
+      fetched_word = valid_words[bank][fetch_index];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Walk state
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy       <= 1'b0;
-      bank       <= 1'b0;
-      cra_only   <= 1'b0;
-      loaded     <= 1'b0;
-      word_index <= '0;
-      word       <= '0;
+      bank        <= 1'b0;
+      cra_only    <= 1'b0;
+      pending     <= '0;
+      fetch_valid <= 1'b0;
+      ahead_valid <= 1'b0;
+      slot_valid  <= 1'b0;
+      word        <= '0;
     end else if (start) begin
-      busy     <= 1'b1;
-      bank     <= start_bank;
-      cra_only <= start_cra_only;
-      loaded   <= 1'b0;
-    end else if (need_word) begin
-      if (next_found) begin
-        loaded     <= 1'b1;
-        word_index <= next_index;
-        word       <= cra_only ? cra_words[bank][next_index] : valid_words[bank][next_index];
-      end else begin
-        busy   <= 1'b0;
-        loaded <= 1'b0;
+      bank        <= start_bank;
+      cra_only    <= start_cra_only;
+      pending     <= start_cra_only ? cra_summary[start_bank] : valid_summary[start_bank];
+      fetch_valid <= 1'b0;
+      ahead_valid <= 1'b0;
+      slot_valid  <= 1'b0;
+      word        <= '0;
+    end else begin
+      // Pick
+      if (fetch_ready) begin
+        fetch_valid <= pick_found;
+        if (pick_found) begin
+          pending[pick_index] <= 1'b0;
+        end
       end
-    end else if (take) begin
-      word <= word_rest;
+
+      // Fetch
+      if (ahead_ready) begin
+        ahead_valid <= fetch_valid;
+      end
+
+      // Present
+      if (from_word) begin
+        slot_valid <= 1'b1;
+        word       <= word_rest;
+      end else if (from_ahead) begin
+        slot_valid <= ahead_found;
+        word       <= ahead_rest;
+      end else if (present_free) begin
+        slot_valid <= 1'b0;
+      end
+    end
+  end
+
+  // An index or word is used only behind its valid bit, so these registers
+  // go without reset.
+  always_ff @(posedge clk) begin
+    if (fetch_ready) begin
+      fetch_index <= pick_index;
+    end
+    if (ahead_ready) begin
+      ahead_index <= fetch_index;
+      ahead_word  <= fetched_word;
+    end
+    if (from_word) begin
+      bit_index <= word_bit;
+    end else if (from_ahead) begin
+      word_index <= ahead_index;
+      bit_index  <= ahead_bit;
     end
   end
 

@@ -284,6 +284,20 @@ bind oc_out oc_out_checker u_out_checker (
     .plan_emitted (events.plan_emitted)
 );
 
+bind oc_out_walk oc_out_walk_checker #(
+    .WordW(WordW)
+) u_walk_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .slot_valid (slot_valid),
+    .slot       (slot),
+    .slot_bank  (slot_bank),
+    .slot_taken (slot_taken),
+    .ahead_valid(ahead_valid),
+    .ahead_word (ahead_word)
+);
+
 bind oc_top oc_cover u_cover (.*);
 
 // -----------------------------------------------------------------------------

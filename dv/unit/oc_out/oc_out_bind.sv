@@ -43,3 +43,17 @@ bind oc_fifo oc_fifo_checker #(
     .out_data (out_data),
     .count    (count)
 );
+
+bind oc_out_walk oc_out_walk_checker #(
+    .WordW(WordW)
+) u_walk_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .slot_valid (slot_valid),
+    .slot       (slot),
+    .slot_bank  (slot_bank),
+    .slot_taken (slot_taken),
+    .ahead_valid(ahead_valid),
+    .ahead_word (ahead_word)
+);

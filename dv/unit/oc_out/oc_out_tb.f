@@ -13,6 +13,7 @@ rtl/oc_out_list.sv
 rtl/oc_out.sv
 dv/checkers/oc_fifo_checker.sv
 dv/checkers/oc_out_checker.sv
+dv/checkers/oc_out_walk_checker.sv
 dv/unit/oc_out/oc_out_tb_pkg.sv
 dv/unit/oc_out/oc_out_bind.sv
 dv/unit/oc_out/oc_out_tb.sv

@@ -69,6 +69,46 @@ module oc_out_tb;
     m_list_tready <= !list_stall && ($urandom_range(99) < list_ready_percent);
   end
 
+  // Long stalls with short openings, while enabled
+  bit plan_bursts;
+  bit list_bursts;
+
+  initial begin
+    plan_bursts = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (plan_bursts) begin
+        int unsigned length;
+        length = $urandom_range(3000, 500);
+        plan_stall = 1'b1;
+        while ((length > 0) && plan_bursts) begin
+          @(posedge clk);
+          length--;
+        end
+        plan_stall = 1'b0;
+        repeat ($urandom_range(40, 1)) @(posedge clk);
+      end
+    end
+  end
+
+  initial begin
+    list_bursts = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (list_bursts) begin
+        int unsigned length;
+        length = $urandom_range(3000, 500);
+        list_stall = 1'b1;
+        while ((length > 0) && list_bursts) begin
+          @(posedge clk);
+          length--;
+        end
+        list_stall = 1'b0;
+        repeat ($urandom_range(40, 1)) @(posedge clk);
+      end
+    end
+  end
+
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
@@ -90,6 +130,10 @@ module oc_out_tb;
   int unsigned                plans_dropped;
   int unsigned                plan_last_cycle;
   int unsigned                list_last_cycle;
+  int unsigned                plan_first      [int unsigned];
+  int unsigned                plan_end        [int unsigned];
+  int unsigned                list_first      [int unsigned];
+  int unsigned                list_end        [int unsigned];
 
   task automatic fail(string text);
     errors++;
@@ -119,7 +163,13 @@ module oc_out_tb;
                  expected.last
                  ));
           end
+          if (!plan_first.exists(owner)) begin
+            plan_first[owner] = cycle;
+          end
           plan_left[owner]--;
+          if (plan_left[owner] == 0) begin
+            plan_end[owner] = cycle;
+          end
         end
       end
 
@@ -146,7 +196,13 @@ module oc_out_tb;
                  expected.last
                  ));
           end
+          if (!list_first.exists(owner)) begin
+            list_first[owner] = cycle;
+          end
           list_left[owner]--;
+          if (list_left[owner] == 0) begin
+            list_end[owner] = cycle;
+          end
         end
       end
 
@@ -538,6 +594,123 @@ module oc_out_tb;
     report("list beats", list_beats);
   endtask
 
+  // A stream whose sink is always ready must end a plan of R records on C
+  // carriers within 2R + 4 (plan) or 2R + C + 3 (lists) cycles of its first
+  // beat of the plan, whatever the other sink does, and within R + 8 or
+  // R + C + 7 cycles when the other sink is held low throughout.
+  int unsigned plan_span_worst;
+  int unsigned list_span_worst;
+
+  task automatic check_span(plan_image image, bit check_plan, bit check_list, bit other_held = 0);
+    int unsigned records;
+    int unsigned carriers;
+    int unsigned span;
+    int unsigned bound;
+    int unsigned factor;
+    records  = image.records();
+    carriers = $countones(image.enabled);
+    factor   = other_held ? 1 : 2;
+    if (check_plan) begin
+      span  = plan_end[image.serial] - plan_first[image.serial];
+      bound = (records == 0) ? 0 : factor * records + (other_held ? 8 : 4);
+      $display("  plan stream: %0d records in %0d cycles, bound %0d", records, span, bound);
+      if (span > bound) begin
+        fail($sformatf("plan stream took %0d cycles, bound %0d", span, bound));
+      end
+      if (span > plan_span_worst) begin
+        plan_span_worst = span;
+      end
+    end
+    if (check_list) begin
+      span  = list_end[image.serial] - list_first[image.serial];
+      bound = factor * records + carriers + (other_held ? 7 : 3);
+      $display("  list stream: %0d records on %0d carriers in %0d cycles, bound %0d", records,
+               carriers, span, bound);
+      if (span > bound) begin
+        fail($sformatf("list stream took %0d cycles, bound %0d", span, bound));
+      end
+      if (span > list_span_worst) begin
+        list_span_worst = span;
+      end
+    end
+  endtask
+
+  task automatic wait_stream_end(plan_image image, bit on_plan);
+    bit ended;
+    ended = 1'b0;
+    while (!ended) begin
+      @(posedge clk);
+      ended = on_plan ? plan_end.exists(image.serial) : list_end.exists(image.serial);
+    end
+  endtask
+
+  function automatic plan_image full_plan(int unsigned density_per_mille, bit cra_only);
+    plan_image image;
+    image = new_plan(next_sf(), cra_only, 0);
+    image.full_size_carriers();
+    image.fill(density_per_mille, 50);
+    return image;
+  endfunction
+
+  task automatic test_rates();
+    plan_image image;
+    $display("stream rates at full size");
+    wait_drained();
+    plan_span_worst = 0;
+    list_span_worst = 0;
+    for (int round = 0; round < 3; round++) begin
+      int unsigned density;
+      bit          cra_only;
+      density  = (round == 0) ? 1000 : $urandom_range(1000, 300);
+      cra_only = (round == 2);
+
+      // Both sinks always ready
+      set_sinks(100, 100);
+      image = full_plan(density, cra_only);
+      pending.push_back(image);
+      wait_drained();
+      check_span(image, 1'b1, 1'b1);
+
+      // Other sink stalled for long periods, held at random, or held low
+      for (int stream = 0; stream < 2; stream++) begin
+        for (int mode = 0; mode < 3; mode++) begin
+          image = full_plan(density, cra_only);
+          if (stream == 0) begin
+            set_sinks(100, (mode == 1) ? $urandom_range(60, 1) : 100);
+            list_bursts = (mode == 0);
+            list_stall  = (mode == 2);
+          end else begin
+            set_sinks((mode == 1) ? $urandom_range(60, 1) : 100, 100);
+            plan_bursts = (mode == 0);
+            plan_stall  = (mode == 2);
+          end
+          pending.push_back(image);
+          wait_issued();
+          wait_stream_end(image, stream == 0);
+          plan_bursts = 1'b0;
+          list_bursts = 1'b0;
+          plan_stall  = 1'b0;
+          list_stall  = 1'b0;
+          set_sinks(100, 100);
+          wait_drained();
+          check_span(image, stream == 0, stream == 1, mode == 2);
+        end
+      end
+    end
+
+    // Lists of the last carriers empty, so their headers trail the records
+    for (int round = 0; round < 2; round++) begin
+      set_sinks(100, 100);
+      image = full_plan(1000, 1'b0);
+      image.empty_from($urandom_range(8, 1));
+      pending.push_back(image);
+      wait_drained();
+      check_span(image, 1'b1, 1'b1);
+    end
+    report("worst plan stream cycles", plan_span_worst);
+    report("worst list stream cycles", list_span_worst);
+  endtask
+
   task automatic test_reset();
     plan_image image;
     $display("reset during emission");
@@ -619,6 +792,9 @@ module oc_out_tb;
     end
     if ((test == "all") || (test == "backpressure")) begin
       test_backpressure(24);
+    end
+    if ((test == "all") || (test == "rates")) begin
+      test_rates();
     end
     if ((test == "all") || (test == "reset")) begin
       test_reset();

@@ -71,6 +71,21 @@ package oc_out_tb_pkg;
       update_bases();
     endfunction
 
+    // Eleven class-0, four class-4 and 49 class-5 carriers enable all 64
+    // carriers with 4,090 slots, in a shuffled order.
+    function void full_size_carriers();
+      class_t order[$];
+      for (int carrier = 0; carrier < NumCarriers; carrier++) begin
+        order.push_back((carrier < 11) ? 3'd0 : (carrier < 15) ? 3'd4 : 3'd5);
+      end
+      order.shuffle();
+      for (int carrier = 0; carrier < NumCarriers; carrier++) begin
+        enabled[carrier] = 1'b1;
+        classes[carrier] = order[carrier];
+      end
+      update_bases();
+    endfunction
+
     function void class0_carriers(int unsigned count);
       for (int carrier = 0; carrier < NumCarriers; carrier++) begin
         enabled[carrier] = (carrier < count);
@@ -106,6 +121,16 @@ package oc_out_tb_pkg;
               used[base[carrier]+index] = 1'b1;
               entry[base[carrier]+index] = burst;
             end
+          end
+        end
+      end
+    endfunction
+
+    function void empty_from(int unsigned first_carrier);
+      for (int carrier = first_carrier; carrier < NumCarriers; carrier++) begin
+        if (enabled[carrier]) begin
+          for (int index = 0; index < (NumUnits >> classes[carrier]); index++) begin
+            used[base[carrier]+index] = 1'b0;
           end
         end
       end

@@ -193,13 +193,29 @@ row being placed to a following request for the same terminal.
 
 The sequencer keeps the unit and superframe count, decides starts and skips
 one cycle after the count moves, and prefers the plan buffer it did not use
-last. oc_out keeps a 4,096-bit valid vector and a CRA vector per buffer and
-finds the next valid slot with a priority encoder over 64-bit words, so empty
-slots cost no output cycles. Both streams read one buffer through its single
-port, so each runs at about half a beat per cycle while the other is also
-reading the same buffer, and at one beat per cycle while the other is
-stalled. A buffer is released when the last beat of each stream has been
-registered.
+last. oc_out keeps a 4,096-bit valid vector and a CRA vector per buffer, in
+64-bit words, with a summary bit per non-empty word. Each stream walks them in
+four registered stages: a priority encoder picks the next non-empty word from
+a copy of the summary, the word is fetched, held one stage ahead, and its
+slots are presented lowest first, one per cycle. A stage moves as soon as the
+next one is free or being freed, so empty slots cost no output cycles, and
+words with a single slot each still give a slot every cycle. The wide word
+select has a cycle of its own, apart from the priority encoders and the read
+grant.
+
+Both streams read one buffer through its single port and alternate when they
+read in the same cycle, so each runs at half a beat per cycle while the other
+reads the same buffer, and at one beat per cycle otherwise. A stalled stream
+stops reading once its four-entry FIFO is full. The bounds in section 10.4 of
+the Interface Datasheet follow: a read is granted at least every other cycle,
+record k of a plan leaves at most 4 + 2k cycles after the header, and at half
+rate a list header costs no cycle because the next entry arrives meanwhile.
+The largest bound, 8,247 cycles, is about a thousandth of a superframe. A plan
+that is emitted had its first beat before its superframe began, so with ready
+sinks each stream is free again early in that superframe, at least a
+superframe before the next plan can be dropped as late. A second copy of the
+buffer is therefore not needed. A buffer is released when the last beat of
+each stream has been registered.
 
 7 Budgets
 =========

@@ -620,6 +620,37 @@ still holds bytes granted by a plan not yet settled. When VBDC_LIMIT is
 lowered below such a backlog, settlement stops at zero, and the bytes it could
 not take are counted both as granted and as clipped.
 
+10.4 Stream Rates
+-----------------
+
+Both streams read a plan from the same buffer, which gives one entry per cycle
+between them, and they take turns in the cycles in which both read. A stream
+whose sink holds TREADY high therefore ends every plan within the bounds
+below. R is the records field of the plan header and C the number of enabled
+carriers of the plan. A bound counts the cycles from the transfer of the
+plan's first beat on that stream (the plan header, or the header of the first
+list) to the transfer of its last beat on that stream, and holds whatever the
+other sink does. The tighter bound applies when the other sink holds TREADY
+low from before either stream transfers a beat of the plan until the bounded
+stream has ended it.
+
+The bounds are given below, with their values for the largest plan that the
+class grid allows (4,090 records on all 64 carriers).
+
+========== ======================== ============== ============
+Stream     Other sink               Bound (cycles) Largest plan
+========== ======================== ============== ============
+Plan       Any                      2R + 4         8,184
+Plan       TREADY low throughout    R + 8          4,098
+Burst list Any                      2R + C + 3     8,247
+Burst list TREADY low throughout    R + C + 7      4,161
+========== ======================== ============== ============
+
+A plan without records is a header alone on the plan stream. The largest bound
+is about a thousandth of a superframe, so with both sinks ready a stream
+has ended the previous plan long before the next plan's superframe begins, and
+the shared buffer does not make a plan late.
+
 11 Ordering Outcomes
 ====================
 

@@ -270,7 +270,8 @@ class oc_env;
     bit aborted;
     ingest.send(data, aborted);
     if (!aborted) begin
-      bit applied = model.ingest(data, hub.current_sf);
+      // The block counts superframe 0 until its first hub sync
+      bit applied = model.ingest(data, model.time_valid ? hub.current_sf : '0);
       tb_note(2, "ingest", $sformatf("%016h %s", data, applied ? "applied" : "dropped"));
       messages++;
     end

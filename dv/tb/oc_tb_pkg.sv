@@ -25,5 +25,6 @@ package oc_tb_pkg;
   `include "oc_tests_timing.svh"
   `include "oc_tests_demand.svh"
   `include "oc_tests_corner.svh"
+  `include "oc_tests_limits.svh"
   `include "oc_test_select.svh"
 endpackage

@@ -165,6 +165,14 @@ task automatic run_test(oc_env env);
       oc_test_realign_drain t = new(env);
       test = t;
     end
+    "worst_plan": begin
+      oc_test_worst_plan t = new(env);
+      test = t;
+    end
+    "stream_rate": begin
+      oc_test_stream_rate t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

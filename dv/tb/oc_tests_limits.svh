@@ -202,8 +202,9 @@ endclass
 class oc_test_stream_rate extends oc_test_demand;
 
   // Cycles from the first to the last beat of a plan of B beats on one
-  // stream whose sink is always ready, while the other stream reads the same
-  // plan buffer and while the other sink is stalled throughout
+  // stream whose sink is always ready: 2 x B + 64 while the other stream
+  // reads the same plan buffer, B + 64 while the other sink is stalled
+  // throughout
   localparam int unsigned SharedCyclesPerBeat = 2;
   localparam int unsigned AloneCyclesPerBeat  = 1;
   localparam int unsigned BoundSlack          = 64;
@@ -400,6 +401,10 @@ class oc_test_stream_rate extends oc_test_demand;
       if (list_phase_sf[i] != phase_sf[i])
         tb_error("rate", $sformatf("%s: lists of sf %06h beside plan sf %06h", phase.name(),
                  list_phase_sf[i], phase_sf[i]));
+      if ((phase == ListStalled && list_first[i] <= plan_last[i]) ||
+          (phase == PlanStalled && plan_first[i] <= list_last[i]))
+        tb_error("rate", $sformatf("%s: the stalled stream moved before the other ended",
+                 phase.name()));
       $display("stream rate figure: %s, sf %06h, %0d enabled carriers", phase.name(), phase_sf[i],
                carriers);
       check_span("plan", phase, plan_first[i], plan_last[i], plan_beats[i],

@@ -167,8 +167,8 @@ module oc_term
   logic                      merge_rate_capped;
 
   // Update
-  record_row_t               update_row_data;
-  logic                      update_same_row;
+  record_t                   update_record;
+  record_t                   update_partner;
   vbdc_t                     update_limit;
   vbdc_t                     update_headroom;
   vbdc_t                     update_excess;
@@ -178,8 +178,6 @@ module oc_term
   group_t                    update_group;
   class_t                    update_class_min;
   rate_t                     update_cra_kbps;
-  record_row_t               update_base;
-  record_t                   record;
   record_t                   next_record;
   record_row_t               next_row;
   logic                      active;
@@ -187,7 +185,7 @@ module oc_term
   logic                      over_limit;
   vbdc_t                     backlog_sum;
   logic        [  VbdcW : 0] backlog_excess;
-  logic        [  VbdcW : 0] backlog_settle;
+  logic                      above_settle;
   vbdc_t                     settled;
   vbdc_t                     clipped_bytes;
   logic                      ingest_drop;
@@ -442,7 +440,11 @@ module oc_term
     end
   end
 
-  // Writes issued up to two cycles before this one were missed by the read
+  // Writes issued up to two cycles before this one were missed by the read.
+  // The row of the operation ahead is taken from the update stage before it
+  // is written, so the update stage starts its backlog add from a register.
+  assign merge_same_row = update_valid && update_op.writes && (update_row == merge_row);
+
   always_comb begin
     merge_row_data = merge_ram_row;
     for (int age = History - 1; age >= 0; age--) begin
@@ -453,17 +455,17 @@ module oc_term
     if (write_valid && (write_row == merge_row)) begin
       merge_row_data = write_data;
     end
+    if (merge_same_row) begin
+      merge_row_data = next_row;
+    end
   end
 
-  // The operation ahead writes its row in the next cycle, so the update
-  // stage takes that row straight from the write register.
-  assign merge_same_row    = update_valid && update_op.writes && (update_row == merge_row);
   assign merge_age         = scan_sf - merge_request.stamp;
   assign merge_rate_capped = (merge_request.rate > merge_profile.rbdc_max_kbps);
 
   always_ff @(posedge clk) begin
-    update_row_data   <= merge_row_data;
-    update_same_row   <= merge_same_row;
+    update_record     <= merge_row_data[merge_op.tid[0]];
+    update_partner    <= merge_row_data[!merge_op.tid[0]];
     update_limit      <= tables.cfg.vbdc_limit;
     update_headroom   <= tables.cfg.vbdc_limit - merge_op.arg.vbdc.bytes;
     update_excess     <= merge_op.arg.vbdc.bytes - tables.cfg.vbdc_limit;
@@ -478,17 +480,15 @@ module oc_term
   // ---------------------------------------------------------------------------
   // Update
   // ---------------------------------------------------------------------------
-  assign update_base = update_same_row ? write_data : update_row_data;
-  assign record = update_base[update_op.tid[0]];
-  assign active = record.present && !record.leaving;
+  assign active = update_record.present && !update_record.leaving;
   assign update_command = (update_op.kind == KindLogon) || (update_op.kind == KindLogoff);
 
   // Arithmetic
-  assign backlog_sum = record.backlog + update_op.arg.vbdc.bytes;
-  assign over_limit = update_bytes_over || (record.backlog > update_headroom);
-  assign backlog_excess = {1'b0, record.backlog} + {1'b0, update_excess};
-  assign backlog_settle = {1'b0, record.backlog} - {1'b0, update_op.arg.settle.bytes};
-  assign settled = backlog_settle[VbdcW] ? '0 : backlog_settle[VbdcW-1:0];
+  assign backlog_sum = update_record.backlog + update_op.arg.vbdc.bytes;
+  assign over_limit = update_bytes_over || (update_record.backlog > update_headroom);
+  assign backlog_excess = {1'b0, update_record.backlog} + {1'b0, update_excess};
+  assign above_settle = (update_record.backlog > update_op.arg.settle.bytes);
+  assign settled = above_settle ? update_record.backlog - update_op.arg.settle.bytes : '0;
 
   // A carry here means the limit was lowered below the backlog and more than
   // 2^24 - 1 bytes would be reported, so the event amount saturates.
@@ -497,7 +497,7 @@ module oc_term
 
   // Record and results
   always_comb begin
-    next_record   = record;
+    next_record   = update_record;
     ingest_drop   = 1'b0;
     clip          = 1'b0;
     discard       = 1'b0;
@@ -532,7 +532,7 @@ module oc_term
       KindLogon: begin
         if (!update_op.in_range) begin
           code = RcRange;
-        end else if (record.present || record.leaving) begin
+        end else if (update_record.present || update_record.leaving) begin
           code = RcTidBusy;
         end else begin
           next_record         = '0;
@@ -553,13 +553,13 @@ module oc_term
       end
 
       KindScan: begin
-        if (update_op.in_range && record.present) begin
-          if (record.leaving) begin
+        if (update_op.in_range && update_record.present) begin
+          if (update_record.leaving) begin
             next_record = '0;
-            discard     = (settled != '0);
+            discard     = above_settle;
           end else begin
             next_record.backlog = settled;
-            next_record.live    = record.live && update_fresh;
+            next_record.live    = update_record.live && update_fresh;
             snap_present        = 1'b1;
           end
         end
@@ -579,7 +579,7 @@ module oc_term
       esn0_entry.value        = update_op.arg.esn0.value;
     end
 
-    next_row                   = update_base;
+    next_row                   = {2{update_partner}};
     next_row[update_op.tid[0]] = next_record;
 
     snapshot                   = '0;
@@ -589,7 +589,7 @@ module oc_term
       snapshot.group      = update_group;
       snapshot.class_min  = update_class_min;
       snapshot.cra_kbps   = update_cra_kbps;
-      snapshot.rbdc_kbps  = (record.live && update_fresh) ? update_rbdc_kbps : '0;
+      snapshot.rbdc_kbps  = (update_record.live && update_fresh) ? update_rbdc_kbps : '0;
       snapshot.vbdc_bytes = settled;
     end
   end

@@ -8,7 +8,7 @@ interface oc_event_if;
   // oc_term
   logic             ingest_dropped;
   logic             vbdc_clipped;
-  vbdc_t            vbdc_clipped_bytes;
+  vbdc_clip_t       vbdc_clipped_bytes;
   logic             vbdc_discarded;
   vbdc_t            vbdc_discarded_bytes;
 

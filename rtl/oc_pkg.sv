@@ -32,6 +32,9 @@ package oc_pkg;
   localparam int unsigned RecipShift  = 22;
   localparam int unsigned RateW       = 16;
   localparam int unsigned VbdcW       = 24;
+  // One VBDC message can clip a full backlog plus a full message when the
+  // limit is lowered to 0, which is 2^25 - 2 bytes
+  localparam int unsigned VbdcClipW   = VbdcW + 1;
   localparam int unsigned BurstCountW = 8;
   localparam int unsigned WeightW     = 8;
   localparam int unsigned LeadW       = 7;
@@ -67,6 +70,7 @@ package oc_pkg;
   typedef logic [RecipW-1:0]      recip_t;
   typedef logic [RateW-1:0]       rate_t;
   typedef logic [VbdcW-1:0]       vbdc_t;
+  typedef logic [VbdcClipW-1:0]   vbdc_clip_t;
   typedef logic [BurstCountW-1:0] burst_count_t;
   typedef logic [RowW-1:0]        row_t;
   typedef logic [NumClasses-1:0]  class_mask_t;

@@ -171,7 +171,7 @@ module oc_term
   record_t                   update_partner;
   vbdc_t                     update_limit;
   vbdc_t                     update_headroom;
-  vbdc_t                     update_excess;
+  vbdc_clip_t                update_excess;
   logic                      update_bytes_over;
   logic                      update_fresh;
   rate_t                     update_rbdc_kbps;
@@ -184,10 +184,9 @@ module oc_term
   logic                      update_command;
   logic                      over_limit;
   vbdc_t                     backlog_sum;
-  logic        [  VbdcW : 0] backlog_excess;
+  vbdc_clip_t                clipped_bytes;
   logic                      above_settle;
   vbdc_t                     settled;
-  vbdc_t                     clipped_bytes;
   logic                      ingest_drop;
   logic                      clip;
   logic                      discard;
@@ -205,7 +204,7 @@ module oc_term
   record_row_t               write_data;
   logic                      write_drop;
   logic                      write_clip;
-  vbdc_t                     write_clip_bytes;
+  vbdc_clip_t                write_clip_bytes;
   logic                      write_discard;
   vbdc_t                     write_discard_bytes;
   logic                      write_response;
@@ -468,7 +467,7 @@ module oc_term
     update_partner    <= merge_row_data[!merge_op.tid[0]];
     update_limit      <= tables.cfg.vbdc_limit;
     update_headroom   <= tables.cfg.vbdc_limit - merge_op.arg.vbdc.bytes;
-    update_excess     <= merge_op.arg.vbdc.bytes - tables.cfg.vbdc_limit;
+    update_excess     <= {1'b0, merge_op.arg.vbdc.bytes} - {1'b0, tables.cfg.vbdc_limit};
     update_bytes_over <= (merge_op.arg.vbdc.bytes > tables.cfg.vbdc_limit);
     update_fresh      <= (merge_age < sf_t'(tables.cfg.rbdc_timeout));
     update_rbdc_kbps  <= merge_rate_capped ? merge_profile.rbdc_max_kbps : merge_request.rate;
@@ -486,14 +485,13 @@ module oc_term
   // Arithmetic
   assign backlog_sum = update_record.backlog + update_op.arg.vbdc.bytes;
   assign over_limit = update_bytes_over || (update_record.backlog > update_headroom);
-  assign backlog_excess = {1'b0, update_record.backlog} + {1'b0, update_excess};
+
+  // The excess wraps below zero when the message alone is under the limit.
+  // Its sum with the backlog is exact whenever the record clips.
+  assign clipped_bytes = vbdc_clip_t'(update_record.backlog) + update_excess;
+
   assign above_settle = (update_record.backlog > update_op.arg.settle.bytes);
   assign settled = above_settle ? update_record.backlog - update_op.arg.settle.bytes : '0;
-
-  // A carry here means the limit was lowered below the backlog and more than
-  // 2^24 - 1 bytes would be reported, so the event amount saturates.
-  assign clipped_bytes  = (update_bytes_over && backlog_excess[VbdcW]) ? '1 :
-      backlog_excess[VbdcW-1:0];
 
   // Record and results
   always_comb begin

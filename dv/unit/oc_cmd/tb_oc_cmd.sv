@@ -1119,7 +1119,7 @@ module tb_oc_cmd;
       5:             events.ingest_dropped = 1'b1;
       6: begin
         events.vbdc_clipped       = 1'b1;
-        events.vbdc_clipped_bytes = amount[23:0];
+        events.vbdc_clipped_bytes = vbdc_clip_t'(amount);
       end
       7: begin
         events.vbdc_discarded       = 1'b1;
@@ -1204,6 +1204,28 @@ module tb_oc_cmd;
   endtask
 
   // Reset while a division and a logon wait, then access at once
+  // One message can clip up to 2^25 - 2 bytes. The sum must wrap at 32 bits
+  // with no byte lost.
+  task automatic test_clipped_bytes();
+    logic   [31:0] start;
+    logic   [31:0] total;
+    longint        bytes;
+    read_value(RegCntBase + 12'(4 * CntVbdcClipped), start);
+    total = start;
+    bytes = start;
+    for (int index = 0; index < 160; index++) begin
+      logic [31:0] amount = (index % 4 == 3) ? 32'h0100_0000 + index : 32'h01FF_FFFE;
+      pulse_events(CntVbdcClipped, amount);
+      total += amount;
+      bytes += amount;
+    end
+    pulse_events(CntVbdcClipped, 32'h0000_0001);
+    total += 1;
+    repeat (3) @(negedge clk);
+    read_expect(RegCntBase + 12'(4 * CntVbdcClipped), total);
+    expect_eq("clipped bytes passed 2^32", bytes > 64'h1_0000_0000, 1);
+  endtask
+
   task automatic test_reset_in_traffic();
     push_ok(OpStageModcod, 130, modcod_arg0(3, 10), 32'd77);
     push_ok(OpLogon, 131, logon_arg0(60, 0, 0), 0);
@@ -1418,6 +1440,8 @@ module tb_oc_cmd;
     test_overflow();
     $display("%t counters", $time);
     test_counters();
+    $display("%t clipped_bytes", $time);
+    test_clipped_bytes();
     $display("%t reset_in_traffic", $time);
     test_reset_in_traffic();
     $display("%t commit_after_reset", $time);

@@ -104,6 +104,7 @@ module oc_term_tb
   longint              got_dropped;
   longint              got_clipped;
   longint              got_discarded;
+  longint              clip_log          [        $];
 
   int unsigned         checks;
   int unsigned         failures;
@@ -221,7 +222,7 @@ module oc_term_tb
       2: begin
         sum = longint'(model[tid].backlog) + longint'(value & VbdcMax);
         if (sum > limit) begin
-          expect_clipped += (sum - limit > VbdcMax) ? VbdcMax : sum - limit;
+          expect_clipped += sum - limit;
           model[tid].backlog = limit;
         end else begin
           model[tid].backlog = int'(sum);
@@ -449,6 +450,7 @@ module oc_term_tb
       end
       if (events.vbdc_clipped) begin
         got_clipped += events.vbdc_clipped_bytes;
+        clip_log.push_back(events.vbdc_clipped_bytes);
         clip_events++;
       end
       if (events.vbdc_discarded) begin
@@ -514,6 +516,10 @@ module oc_term_tb
       return $urandom_range(Terminals - 1);
     end
     return Terminals + $urandom_range((1 << TidW) - 1 - Terminals);
+  endfunction
+
+  function automatic bit active_tid(input int unsigned tid);
+    return tid < Terminals && model[tid].present && !model[tid].leaving;
   endfunction
 
   // Terminal ids favour the last one and its row partner to load the forwarding
@@ -716,6 +722,7 @@ module oc_term_tb
     int unsigned tid_c;
     int unsigned tid_d;
     int unsigned iterations;
+    longint      expected_clips[$];
 
     rst_n                   = 1'b0;
     cycle                   = 0;
@@ -881,7 +888,7 @@ module oc_term_tb
     check(last_snap[tid_a].rbdc_kbps != 0 || model[tid_a].rbdc_max_kbps == 0,
           "request across the superframe wrap");
 
-    // Clipping at a lowered limit, including the saturated amount
+    // Clipping at a zero limit
     tables.cfg.vbdc_limit = 24'hFFFFFF;
     ingest_queue.push_back(vbdc_message(tid_b, 24'hFFFFFF));
     ingest_queue.push_back(vbdc_message(tid_b, 24'hFFFFFF));
@@ -892,6 +899,67 @@ module oc_term_tb
     ingest_queue.push_back(vbdc_message(tid_c, 7));
     ingest_queue.push_back(vbdc_message(tid_c, 0));
     wait_idle();
+
+    // Limit lowered from its maximum under full backlogs, each clip checked
+    // to the byte, back to back on one terminal and on one row
+    tid_a = Terminals;
+    for (int tid = Terminals - 2; tid >= 0; tid -= 2) begin
+      if (active_tid(tid) && active_tid(tid + 1)) begin
+        tid_a = tid;
+      end
+    end
+    tid_b = tid_a + 1;
+    tid_c = Terminals;
+    for (int tid = Terminals - 1; tid > tid_b; tid--) begin
+      if (active_tid(tid)) begin
+        tid_c = tid;
+      end
+    end
+    if (tid_c >= Terminals) begin
+      $fatal(1, "no active row and terminal for the clipping case");
+    end
+    tables.cfg.vbdc_limit = 24'hFFFFFF;
+    repeat (2) begin
+      ingest_queue.push_back(vbdc_message(tid_a, VbdcMax));
+      ingest_queue.push_back(vbdc_message(tid_b, VbdcMax));
+      ingest_queue.push_back(vbdc_message(tid_c, VbdcMax));
+    end
+    wait_idle();
+    check(model[tid_a].backlog + model[tid_b].backlog + model[tid_c].backlog == 3 * VbdcMax,
+          "backlogs not full");
+    clip_log.delete();
+    tables.cfg.vbdc_limit = 24'd1000;
+    ingest_queue.push_back(vbdc_message(tid_a, VbdcMax));
+    ingest_queue.push_back(vbdc_message(tid_a, 400));
+    ingest_queue.push_back(vbdc_message(tid_b, 0));
+    ingest_queue.push_back(vbdc_message(tid_a, 0));
+    ingest_queue.push_back(vbdc_message(tid_b, VbdcMax));
+    ingest_queue.push_back(vbdc_message(tid_c, VbdcMax));
+    wait_idle();
+    tables.cfg.vbdc_limit = 24'd0;
+    ingest_queue.push_back(vbdc_message(tid_c, VbdcMax));
+    ingest_queue.push_back(vbdc_message(tid_c, 1));
+    wait_idle();
+    expected_clips = '{
+        2 * longint'(VbdcMax) - 1000,
+        400,
+        VbdcMax - 1000,
+        VbdcMax,
+        2 * longint'(VbdcMax) - 1000,
+        longint'(VbdcMax) + 1000,
+        1
+    };
+    check(clip_log == expected_clips, $sformatf("clipped amounts %p", clip_log));
+
+    // Settlement past the clipped backlog stops at zero and clips nothing
+    scan_queue.push_back('{tid: tid_t'(tid_a), settle_bytes: vbdc_t'(VbdcMax)});
+    scan_queue.push_back('{tid: tid_t'(tid_b), settle_bytes: vbdc_t'(VbdcMax)});
+    wait_idle();
+    check(clip_log.size() == 7, "settlement reported clipped bytes");
+    check(last_snap[tid_a].present && last_snap[tid_a].vbdc_bytes == '0,
+          "settlement did not stop at zero");
+    check(last_snap[tid_b].present && last_snap[tid_b].vbdc_bytes == '0,
+          "settlement of the row partner did not stop at zero");
     tables.cfg.vbdc_limit = 24'd60000;
 
     // Scan requests among ingest and commands

@@ -140,14 +140,24 @@ One five-stage pipeline serves commands, scan requests and ingest in that
 order of priority and takes one operation per cycle without stalling. The
 terminal state sits in a two-port array of 64-bit rows, two records a row,
 and the RAM output is registered before use, which gives the two-cycle read.
-Forwarding works on whole rows from the three previous writes and from the
-operation directly ahead, so consecutive messages for one terminal or for the
-two terminals of a row need no stall. Logon fields and the RBDC rate and stamp
-sit in two one-port arrays. A scan request enters only when no other operation
-is in flight, which keeps the one-port reads apart from ingest writes. Es/N0
-reports and snapshots leave through eight-entry FIFOs whose space is reserved
-by credits when an operation is accepted. The sweep after reset takes
-``Terminals / 2`` cycles.
+The merge stage patches the row with the writes its read missed: the last
+three writes and the new row of the operation directly ahead, which is taken
+from the update stage before it is written. The record and its row partner
+are then registered apart, so the backlog add and the limit and settlement
+compares of the update stage start from a register, and consecutive messages
+for one terminal or for the two terminals of a row need no stall. Logon fields
+and the RBDC rate and stamp sit in two one-port arrays. A scan request enters
+only when no other operation is in flight, which keeps the one-port reads
+apart from ingest writes. Es/N0 reports and snapshots leave through
+eight-entry FIFOs whose space is reserved by credits when an operation is
+accepted. The sweep after reset takes ``Terminals / 2`` cycles.
+
+A VBDC message that takes the backlog over VBDC_LIMIT sets it to the limit and
+reports the excess in one event. A full backlog and a full message over a
+limit of 0 clip 2^25 - 2 bytes, so the event carries 25 bits (``VbdcClipW``)
+and VBDC_CLIPPED counts every clipped byte. A settlement that stops at zero
+reports nothing, because the bytes it could not take were counted when they
+were clipped.
 
 6.3 oc_mcs
 ----------

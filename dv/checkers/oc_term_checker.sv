@@ -57,7 +57,11 @@ module oc_term_checker
     input logic esn0_push,
     input logic esn0_push_ready,
     input logic snap_push,
-    input logic snap_push_ready
+    input logic snap_push_ready,
+
+    // Clipped bytes
+    input logic       clip_valid,
+    input vbdc_clip_t clip_bytes
 );
 
   localparam int unsigned PtrW = $clog2(Pending);
@@ -218,5 +222,13 @@ module oc_term_checker
 
   a_snap_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) snap_push |-> snap_push_ready);
+
+  // ---------------------------------------------------------------------------
+  // Clipped bytes
+  // ---------------------------------------------------------------------------
+  // A full backlog and a full message over a limit of 0 clip the most
+  a_clip_bytes_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clip_valid |-> clip_bytes != '0 && clip_bytes <= 2 * vbdc_clip_t'({VbdcW{1'b1}}));
 
 endmodule

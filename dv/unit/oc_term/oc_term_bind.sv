@@ -46,5 +46,7 @@ bind oc_term oc_term_checker #(
     .esn0_push(write_esn0_push),
     .esn0_push_ready(u_esn0_queue.in_ready),
     .snap_push(write_snap_push),
-    .snap_push_ready(u_snap_queue.in_ready)
+    .snap_push_ready(u_snap_queue.in_ready),
+    .clip_valid(events.vbdc_clipped),
+    .clip_bytes(events.vbdc_clipped_bytes)
 );

@@ -167,29 +167,26 @@ module oc_term
   logic                      merge_rate_capped;
 
   // Update
-  record_row_t               update_row_data;
-  logic                      update_same_row;
+  record_t                   update_record;
+  record_t                   update_partner;
   vbdc_t                     update_limit;
   vbdc_t                     update_headroom;
-  vbdc_t                     update_excess;
+  vbdc_clip_t                update_excess;
   logic                      update_bytes_over;
   logic                      update_fresh;
   rate_t                     update_rbdc_kbps;
   group_t                    update_group;
   class_t                    update_class_min;
   rate_t                     update_cra_kbps;
-  record_row_t               update_base;
-  record_t                   record;
   record_t                   next_record;
   record_row_t               next_row;
   logic                      active;
   logic                      update_command;
   logic                      over_limit;
   vbdc_t                     backlog_sum;
-  logic        [  VbdcW : 0] backlog_excess;
-  logic        [  VbdcW : 0] backlog_settle;
+  vbdc_clip_t                clipped_bytes;
+  logic                      above_settle;
   vbdc_t                     settled;
-  vbdc_t                     clipped_bytes;
   logic                      ingest_drop;
   logic                      clip;
   logic                      discard;
@@ -207,7 +204,7 @@ module oc_term
   record_row_t               write_data;
   logic                      write_drop;
   logic                      write_clip;
-  vbdc_t                     write_clip_bytes;
+  vbdc_clip_t                write_clip_bytes;
   logic                      write_discard;
   vbdc_t                     write_discard_bytes;
   logic                      write_response;
@@ -442,7 +439,11 @@ module oc_term
     end
   end
 
-  // Writes issued up to two cycles before this one were missed by the read
+  // Writes issued up to two cycles before this one were missed by the read.
+  // The row of the operation ahead is taken from the update stage before it
+  // is written, so the update stage starts its backlog add from a register.
+  assign merge_same_row = update_valid && update_op.writes && (update_row == merge_row);
+
   always_comb begin
     merge_row_data = merge_ram_row;
     for (int age = History - 1; age >= 0; age--) begin
@@ -453,20 +454,20 @@ module oc_term
     if (write_valid && (write_row == merge_row)) begin
       merge_row_data = write_data;
     end
+    if (merge_same_row) begin
+      merge_row_data = next_row;
+    end
   end
 
-  // The operation ahead writes its row in the next cycle, so the update
-  // stage takes that row straight from the write register.
-  assign merge_same_row    = update_valid && update_op.writes && (update_row == merge_row);
   assign merge_age         = scan_sf - merge_request.stamp;
   assign merge_rate_capped = (merge_request.rate > merge_profile.rbdc_max_kbps);
 
   always_ff @(posedge clk) begin
-    update_row_data   <= merge_row_data;
-    update_same_row   <= merge_same_row;
+    update_record     <= merge_row_data[merge_op.tid[0]];
+    update_partner    <= merge_row_data[!merge_op.tid[0]];
     update_limit      <= tables.cfg.vbdc_limit;
     update_headroom   <= tables.cfg.vbdc_limit - merge_op.arg.vbdc.bytes;
-    update_excess     <= merge_op.arg.vbdc.bytes - tables.cfg.vbdc_limit;
+    update_excess     <= {1'b0, merge_op.arg.vbdc.bytes} - {1'b0, tables.cfg.vbdc_limit};
     update_bytes_over <= (merge_op.arg.vbdc.bytes > tables.cfg.vbdc_limit);
     update_fresh      <= (merge_age < sf_t'(tables.cfg.rbdc_timeout));
     update_rbdc_kbps  <= merge_rate_capped ? merge_profile.rbdc_max_kbps : merge_request.rate;
@@ -478,26 +479,23 @@ module oc_term
   // ---------------------------------------------------------------------------
   // Update
   // ---------------------------------------------------------------------------
-  assign update_base = update_same_row ? write_data : update_row_data;
-  assign record = update_base[update_op.tid[0]];
-  assign active = record.present && !record.leaving;
+  assign active = update_record.present && !update_record.leaving;
   assign update_command = (update_op.kind == KindLogon) || (update_op.kind == KindLogoff);
 
   // Arithmetic
-  assign backlog_sum = record.backlog + update_op.arg.vbdc.bytes;
-  assign over_limit = update_bytes_over || (record.backlog > update_headroom);
-  assign backlog_excess = {1'b0, record.backlog} + {1'b0, update_excess};
-  assign backlog_settle = {1'b0, record.backlog} - {1'b0, update_op.arg.settle.bytes};
-  assign settled = backlog_settle[VbdcW] ? '0 : backlog_settle[VbdcW-1:0];
+  assign backlog_sum = update_record.backlog + update_op.arg.vbdc.bytes;
+  assign over_limit = update_bytes_over || (update_record.backlog > update_headroom);
 
-  // A carry here means the limit was lowered below the backlog and more than
-  // 2^24 - 1 bytes would be reported, so the event amount saturates.
-  assign clipped_bytes  = (update_bytes_over && backlog_excess[VbdcW]) ? '1 :
-      backlog_excess[VbdcW-1:0];
+  // The excess wraps below zero when the message alone is under the limit.
+  // Its sum with the backlog is exact whenever the record clips.
+  assign clipped_bytes = vbdc_clip_t'(update_record.backlog) + update_excess;
+
+  assign above_settle = (update_record.backlog > update_op.arg.settle.bytes);
+  assign settled = above_settle ? update_record.backlog - update_op.arg.settle.bytes : '0;
 
   // Record and results
   always_comb begin
-    next_record   = record;
+    next_record   = update_record;
     ingest_drop   = 1'b0;
     clip          = 1'b0;
     discard       = 1'b0;
@@ -532,7 +530,7 @@ module oc_term
       KindLogon: begin
         if (!update_op.in_range) begin
           code = RcRange;
-        end else if (record.present || record.leaving) begin
+        end else if (update_record.present || update_record.leaving) begin
           code = RcTidBusy;
         end else begin
           next_record         = '0;
@@ -553,13 +551,13 @@ module oc_term
       end
 
       KindScan: begin
-        if (update_op.in_range && record.present) begin
-          if (record.leaving) begin
+        if (update_op.in_range && update_record.present) begin
+          if (update_record.leaving) begin
             next_record = '0;
-            discard     = (settled != '0);
+            discard     = above_settle;
           end else begin
             next_record.backlog = settled;
-            next_record.live    = record.live && update_fresh;
+            next_record.live    = update_record.live && update_fresh;
             snap_present        = 1'b1;
           end
         end
@@ -579,7 +577,7 @@ module oc_term
       esn0_entry.value        = update_op.arg.esn0.value;
     end
 
-    next_row                   = update_base;
+    next_row                   = {2{update_partner}};
     next_row[update_op.tid[0]] = next_record;
 
     snapshot                   = '0;
@@ -589,7 +587,7 @@ module oc_term
       snapshot.group      = update_group;
       snapshot.class_min  = update_class_min;
       snapshot.cra_kbps   = update_cra_kbps;
-      snapshot.rbdc_kbps  = (record.live && update_fresh) ? update_rbdc_kbps : '0;
+      snapshot.rbdc_kbps  = (update_record.live && update_fresh) ? update_rbdc_kbps : '0;
       snapshot.vbdc_bytes = settled;
     end
   end

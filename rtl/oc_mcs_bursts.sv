@@ -34,6 +34,11 @@ module oc_mcs_bursts
   localparam int unsigned VolumeW = RateW + RateShift;
   localparam int unsigned DivisorW = PayloadW + 5;
   localparam int unsigned ProductW = RateW + RecipW;
+  localparam int unsigned RateDigits = 2;
+  localparam int unsigned RateDigitW = RateW / RateDigits;
+  localparam int unsigned RecipDigits = 3;
+  localparam int unsigned RecipDigitW = RecipW / RecipDigits;
+  localparam int unsigned PartialW = RateDigitW + RecipDigitW;
   localparam int unsigned QuotientShift = RecipShift - RateShift;
   localparam int unsigned QuotientW = ProductW - QuotientShift;
   localparam int unsigned BackW = BurstCountW + DivisorW;
@@ -43,6 +48,7 @@ module oc_mcs_bursts
   typedef logic [DivisorW-1:0] divisor_t;
   typedef logic [QuotientW-1:0] quotient_t;
   typedef logic [BackW-1:0] back_t;
+  typedef logic [PartialW-1:0] partial_t;
 
   // ---------------------------------------------------------------------------
   // Divisor and reciprocal
@@ -75,6 +81,44 @@ module oc_mcs_bursts
   end
 
   // ---------------------------------------------------------------------------
+  // Partial products
+  // ---------------------------------------------------------------------------
+  // The rate-by-reciprocal product is split into digit products that are
+  // summed in the next stage, because the whole product does not fit in one
+  // cycle.
+  logic                                                  partial_valid;
+  demand_t                                               partial_dem;
+  logic                                                  partial_served;
+  divisor_t                                              partial_divisor;
+  rate_t    [Rates-1:0]                                  partial_rate;
+  partial_t [Rates-1:0][RateDigits-1:0][RecipDigits-1:0] partial;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partial_valid <= 1'b0;
+    end else begin
+      partial_valid <= setup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_valid) begin
+      partial_dem     <= setup_dem;
+      partial_served  <= setup_served;
+      partial_divisor <= setup_divisor;
+      partial_rate    <= setup_rate;
+      for (int unsigned i = 0; i < Rates; i++) begin
+        for (int unsigned a = 0; a < RateDigits; a++) begin
+          for (int unsigned b = 0; b < RecipDigits; b++) begin
+            partial[i][a][b] <= partial_t'(setup_rate[i][a*RateDigitW+:RateDigitW]) *
+                partial_t'(setup_recip[b*RecipDigitW+:RecipDigitW]);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Quotient estimate
   // ---------------------------------------------------------------------------
   logic                                quotient_valid;
@@ -87,7 +131,12 @@ module oc_mcs_bursts
 
   always_comb begin
     for (int unsigned i = 0; i < Rates; i++) begin
-      product[i] = ProductW'(setup_rate[i]) * ProductW'(setup_recip);
+      product[i] = '0;
+      for (int unsigned a = 0; a < RateDigits; a++) begin
+        for (int unsigned b = 0; b < RecipDigits; b++) begin
+          product[i] += ProductW'(partial[i][a][b]) << (a * RateDigitW + b * RecipDigitW);
+        end
+      end
     end
   end
 
@@ -95,16 +144,16 @@ module oc_mcs_bursts
     if (!rst_n) begin
       quotient_valid <= 1'b0;
     end else begin
-      quotient_valid <= setup_valid;
+      quotient_valid <= partial_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (setup_valid) begin
-      quotient_dem     <= setup_dem;
-      quotient_served  <= setup_served;
-      quotient_divisor <= setup_divisor;
-      quotient_rate    <= setup_rate;
+    if (partial_valid) begin
+      quotient_dem     <= partial_dem;
+      quotient_served  <= partial_served;
+      quotient_divisor <= partial_divisor;
+      quotient_rate    <= partial_rate;
       for (int unsigned i = 0; i < Rates; i++) begin
         quotient[i] <= quotient_t'(product[i] >> QuotientShift);
       end

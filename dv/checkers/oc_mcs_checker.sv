@@ -120,7 +120,7 @@ module oc_mcs_checker
   else $error("%m: report and snapshot in one cycle");
 
   a_snapshot_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) esn0_fire |=> !snap_fire [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n) esn0_fire |=> !snap_fire [* 4])
   else $error("%m: snapshot read before the last report was written");
 
   // ---------------------------------------------------------------------------

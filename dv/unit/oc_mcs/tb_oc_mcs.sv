@@ -725,6 +725,34 @@ module tb_oc_mcs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Snapshot offered with a report of the same row
+  // ---------------------------------------------------------------------------
+  // With a shift of 0 and hyst_n of 1 every report sets H, and the ruler reads
+  // H back, so a lookup that runs ahead of the row write shows a stale value.
+  task automatic test_snap_after_report();
+    int tid;
+    int neighbour;
+    clear_tables();
+    set_config(0, 0, 1, 0);
+    set_ruler(-8);
+    report_gap_pct = 0;
+    for (int t = 0; t < 8; t++) send_init(t);
+    wait_idle();
+    for (int n = 0; n < 300; n++) begin
+      snap_gap_pct = ($urandom_range(3) == 0) ? 50 : 0;
+      tid          = $urandom_range(7);
+      neighbour    = (tid & ~3) | int'($urandom_range(3));
+      send_report(tid, int'($urandom_range(15)) - 8);
+      if ($urandom_range(1) == 0) begin
+        send_report(neighbour, int'($urandom_range(15)) - 8);
+      end
+      send_snap(($urandom_range(1) == 0) ? tid : neighbour);
+      wait_idle();
+    end
+    snap_gap_pct = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Burst counts against exact integer ceilings
   // ---------------------------------------------------------------------------
   function automatic int gcd64(int payload);
@@ -975,18 +1003,19 @@ module tb_oc_mcs;
     int errors_before;
     errors_before = errors;
     case (name)
-      "threshold":    test_threshold();
-      "converge":     test_converge();
-      "extremes":     test_extremes();
-      "hysteresis":   test_hysteresis();
-      "back_to_back": test_back_to_back();
-      "ceilings":     test_ceilings();
-      "fallback":     test_fallback();
-      "throughput":   test_throughput();
-      "random":       test_random();
-      "mixed":        test_mixed();
-      "reset":        test_reset();
-      default:        check(1'b0, {"unknown test ", name});
+      "threshold":         test_threshold();
+      "converge":          test_converge();
+      "extremes":          test_extremes();
+      "hysteresis":        test_hysteresis();
+      "back_to_back":      test_back_to_back();
+      "snap_after_report": test_snap_after_report();
+      "ceilings":          test_ceilings();
+      "fallback":          test_fallback();
+      "throughput":        test_throughput();
+      "random":            test_random();
+      "mixed":             test_mixed();
+      "reset":             test_reset();
+      default:             check(1'b0, {"unknown test ", name});
     endcase
     $display("oc_mcs %s: %s", name, (errors == errors_before) ? "passed" : "failed");
   endtask
@@ -997,6 +1026,7 @@ module tb_oc_mcs;
       "extremes",
       "hysteresis",
       "back_to_back",
+      "snap_after_report",
       "ceilings",
       "fallback",
       "throughput",

@@ -153,15 +153,28 @@ by credits when an operation is accepted. The sweep after reset takes
 ----------
 
 Es/N0 records of 48 bits are packed four to a 192-bit row. The report
-pipeline reads, smooths and then applies the hysteresis, each stage with its
-own forwarding, at one report per cycle. ``esn0.ready`` is low from the cycle
-after a snapshot is presented until eight cycles after the last one, so a
-snapshot always reflects every report accepted before it. The scan path is a
-14-stage pipeline that never stalls. Estimates and the 96 threshold compares,
-the best-MODCOD tree and the preferred class take two stages each, and the
-ceiling takes five (two multiplies, a remainder and the correction). A
-16-entry FIFO takes the demand records, and a snapshot is accepted only while
-the FIFO has room for it and for everything in the pipeline.
+pipeline takes one report per cycle through four stages: the read, the
+smoothing add, the shift of the accumulator to the held scale and the
+hysteresis, which writes the row four cycles after the report is accepted.
+A report accepted one or two cycles after another of the same terminal takes
+that report's accumulator from the pipeline registers. A report accepted three
+or four cycles after another of the same row reads that report's row from a
+two-row write history, and the hysteresis stage takes the rows of the two
+reports just ahead of it from the same history. Reports of one terminal or of
+the four terminals of a row therefore never stall. A report that directly
+follows one of its own terminal has a smoothing adder of its own, because
+that feedback is the only one-cycle recurrence.
+
+``esn0.ready`` is low from the cycle after a snapshot is presented until
+eight cycles after the last one, and a lookup waits until the last report has
+been written, so a snapshot always reflects every report accepted before it.
+The scan path is a 15-stage pipeline that never stalls. Estimates and the 96
+threshold compares, the best-MODCOD tree and the preferred class take two
+stages each. The ceiling takes six: the divisor and reciprocal select, the
+rate-by-reciprocal product split over two stages, the multiply back, the
+remainder and the correction. A 16-entry FIFO takes the demand records, and a
+snapshot is accepted only while the FIFO has room for it and for everything
+in the pipeline.
 
 6.4 oc_alloc
 ------------

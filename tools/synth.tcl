@@ -6,12 +6,13 @@
 # Arguments
 # -----------------------------------------------------------------------------
 # Pairs of key and value. The keys lib, lef, keep, define, param and reset may
-# repeat, and Liberty files are read in the order given.
+# repeat, and Liberty files are read in the order given. The key stages names a
+# folder for the inner stages that guide the equivalence checker.
 set options [dict create lib {} lef {} keep {} define {} param {} reset {} \
-    threads 1]
+    threads 1 stages {}]
 foreach {key value} $argv {
   switch -- $key {
-    top - list - sdc - out - threads {
+    top - list - sdc - out - threads - stages {
       dict set options $key $value
     }
     lib - lef - keep - define - param - reset {
@@ -84,7 +85,11 @@ read_sdc [dict get $options sdc]
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synthesize
+if {[dict get $options stages] ne ""} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 write_netlist [file join $out $top.v]
 
 # -----------------------------------------------------------------------------

@@ -250,6 +250,128 @@ synth:
 	@$(call synth_check,$(SYNTH_BUILD),oc_top)
 
 # -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+# Each unit's netlist is proved against its RTL, with the macros compared at
+# their pins. LEC_FROM picks the netlists: pnr takes the routed ones of make
+# pnr, synth synthesizes each unit alone with the inner stages that guide the
+# proof. LEC_NETLIST_<unit> and LEC_HINTS_<unit> override one unit.
+LEC_BUILD := build/lec
+LEC_UNITS := $(SYNTH_UNITS)
+LEC_FROM  ?= pnr
+
+lec_pnr_netlist   = build/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+lec_pnr_hints     =
+lec_synth_netlist = $(LEC_BUILD)/$(1)/synth/$(1).v
+lec_synth_hints   = $(LEC_BUILD)/$(1)/synth/stages
+
+$(foreach unit,$(LEC_UNITS),$(eval LEC_NETLIST_$(unit) ?= $$(call lec_$$(LEC_FROM)_netlist,$(unit))))
+$(foreach unit,$(LEC_UNITS),$(eval LEC_HINTS_$(unit) ?= $$(call lec_$$(LEC_FROM)_hints,$(unit))))
+
+define lec_synth_unit
+$(call lec_synth_netlist,$(1)): $(RTL) $(RTL_LIST) $(SYNTH_SDC)
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $$(@D); mkdir -p $$(@D)
+	@start=$$$$(date +%s); \
+	$$(call synth_run,$(1),$(RTL_LIST),$(SYNTH_SDC),$$(@D),$(SYNTH_LIBS),\
+	  $(SYNTH_LEFS),,$(SYNTH_DEFINES),,rst_n,$(call lec_synth_hints,$(1))); \
+	echo "$(1): synthesis took $$$$(( $$$$(date +%s) - start )) s"
+	@($$(call synth_check,$$(@D),$(1))) || { rm -f $$@; exit 1; }
+endef
+$(foreach unit,$(LEC_UNITS),$(eval $(call lec_synth_unit,$(unit))))
+
+.PHONY: lec lec-synth
+
+lec-synth: $(foreach unit,$(LEC_UNITS),$(call lec_synth_netlist,$(unit)))
+
+lec: $(if $(filter synth,$(LEC_FROM)),lec-synth)
+	@[ -n "$(FLOW_HOME)" ] || { echo "lec: FLOW_HOME is not set"; exit 1; }
+	@proved=0; \
+	for entry in $(foreach unit,$(LEC_UNITS),$(unit):$(LEC_NETLIST_$(unit)):$(LEC_HINTS_$(unit))); do \
+	  unit=$${entry%%:*}; netlist=$${entry#*:}; hints=$${netlist#*:}; netlist=$${netlist%%:*}; \
+	  dir=$(LEC_BUILD)/$$unit/check; log=$$dir/eqcheck.out; \
+	  rm -rf $$dir; mkdir -p $$dir/in; start=$$(date +%s); \
+	  if [ ! -s "$$netlist" ]; then \
+	    echo "$$unit: failed, no netlist $$netlist"; continue; fi; \
+	  if ! $(call lec_ref,$$unit,$(RTL),$(SYNTH_LIBS),$(SYNTH_DEFINES),$$dir/in/ref.v) \
+	       > $$dir/ref.log 2>&1; then \
+	    echo "$$unit: failed, reference not written ($$dir/ref.log)"; continue; fi; \
+	  if $(call lec_ref_findings,$$dir/in/ref.v.findings) > $$dir/findings.txt; then \
+	    echo "$$unit: failed, findings the check does not allow ($$dir/findings.txt)"; continue; fi; \
+	  cp "$$netlist" $$dir/in/net.v; \
+	  hint=; \
+	  if [ -n "$$hints" ]; then \
+	    if [ -d "$$hints" ]; then cp -r "$$hints" $$dir/in/hints; hint=hints; \
+	    else echo "$$unit: failed, no hints folder $$hints"; continue; fi; \
+	  fi; \
+	  $(call lec_job,$$unit,$$dir,ref.v,net.v,$(SYNTH_LIBS),$$hint); \
+	  $(call lec_run,$$dir,$$log); status=$$?; \
+	  verdict=$$($(call lec_verdict,$$status)); \
+	  echo "$$unit: $$verdict, $$(( $$(date +%s) - start )) s ($$netlist)"; \
+	  [ $$status -ne 0 ] || proved=$$((proved + 1)); \
+	done; \
+	echo "$$proved of $(words $(LEC_UNITS)) units proved"; \
+	[ $$proved -eq $(words $(LEC_UNITS)) ]
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# The synthesized netlist runs with the platform's cell models and the macro
+# models, from X. The top-level test is the smoke test at the testbench's own
+# 256 terminals, on a netlist synthesized for that count: the test is written
+# for it and fails at 8,192 terminals in RTL simulation as well, and a netlist
+# carries no parameter. The reset check takes the full-size netlist of synth.
+GLS_BUILD     := build/gls
+GLS_TERMINALS ?= 256
+GLS_TEST      ?= smoke
+GLS_SEED      ?= 1
+GLS_NETLIST   := $(GLS_BUILD)/synth/oc_top.v
+GLS_RESET_NETLIST ?= $(SYNTH_BUILD)/oc_top.v
+GLS_RESET_ARGS    ?= +RESET_CYCLES=16 +CHECK_CYCLES=20000
+CELL_MODELS   := $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*.v)
+
+$(GLS_NETLIST): $(RTL) $(RTL_LIST) $(SYNTH_SDC)
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(@D); mkdir -p $(@D)
+	@start=$$(date +%s); \
+	$(call synth_run,oc_top,$(RTL_LIST),$(SYNTH_SDC),$(@D),$(SYNTH_LIBS),\
+	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),Terminals=$(GLS_TERMINALS),rst_n); \
+	echo "synthesis at $(GLS_TERMINALS) terminals took $$(( $$(date +%s) - start )) s"
+	@($(call synth_check,$(@D),oc_top)) || { rm -f $@; exit 1; }
+
+$(SYNTH_BUILD)/oc_top.v: $(RTL) $(RTL_LIST) $(SYNTH_SDC)
+	$(MAKE) synth
+
+.PHONY: gls gls-reset
+
+gls: $(GLS_NETLIST)
+	@[ -n "$(CELL_MODELS)" ] || { echo "gls: no cell models in $(ASAP7)/verilog/stdcell"; exit 1; }
+	@printf '%s\n' rtl/oc_pkg.sv $(GLS_NETLIST) $(CELL_MODELS) $(MODELS) "-f $(TB_LIST)" \
+	  > $(GLS_BUILD)/gls.f
+	@start=$$(date +%s); log=$(GLS_BUILD)/$(GLS_TEST).log; \
+	$(call sim_run,$(GLS_BUILD)/gls.f,$(TB_TOP),$(GLS_SEED),$(sim_netlist) -DTB_NETLIST \
+	  -DTB_TERMINALS=$(GLS_TERMINALS) +TEST=$(GLS_TEST)) < /dev/null > $$log 2>&1; status=$$?; \
+	time=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "^PASS $(GLS_TEST)" $$log; then \
+	  echo "PASS $(GLS_TEST) on the netlist at $(GLS_TERMINALS) terminals, $$time s"; \
+	else echo "FAIL $(GLS_TEST) on the netlist at $(GLS_TERMINALS) terminals, $$time s ($$log)"; \
+	  exit 1; fi
+
+gls-reset: $(GLS_RESET_NETLIST)
+	@[ -n "$(CELL_MODELS)" ] || { echo "gls-reset: no cell models in $(ASAP7)/verilog/stdcell"; exit 1; }
+	@mkdir -p $(GLS_BUILD)
+	@printf '%s\n' rtl/oc_pkg.sv $(GLS_RESET_NETLIST) $(CELL_MODELS) $(MODELS) dv/gls/tb_reset.sv \
+	  > $(GLS_BUILD)/reset.f
+	@start=$$(date +%s); log=$(GLS_BUILD)/reset.log; \
+	$(call sim_run,$(GLS_BUILD)/reset.f,tb_reset,$(GLS_SEED),$(sim_netlist) $(GLS_RESET_ARGS)) \
+	  < /dev/null > $$log 2>&1; status=$$?; \
+	time=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q "^PASS reset_x" $$log; then \
+	  echo "$$(grep '^PASS reset_x' $$log), $$time s"; \
+	else grep '^FAIL' $$log | head -n 20; \
+	  echo "FAIL reset_x on $(GLS_RESET_NETLIST), $$time s ($$log)"; exit 1; fi
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 # Runs the table rows of the units listed in dv/mutants/units.txt, each on a

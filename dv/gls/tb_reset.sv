@@ -228,8 +228,8 @@ module tb_reset;
         failures++;
         for (int index = 0; index < ControlCount; index++) begin
           if ($isunknown(control[index]) && failures <= 20) begin
-            $display("FAIL reset_x cycle %0d %s reset: %s is %b", checked,
-                     rst_n ? "after" : "in", ControlNames[index], control[index]);
+            $display("FAIL reset_x cycle %0d %s reset: %s is %b", checked, rst_n ? "after" : "in",
+                     ControlNames[index], control[index]);
           end
         end
       end
@@ -254,8 +254,9 @@ module tb_reset;
     $display("reset_x: plan beats %0d, list beats %0d, cycles with irq %0d", plan_beats,
              list_beats, irq_cycles);
     if (failures == 0) begin
-      $display("PASS reset_x: %0d control outputs known in %0d cycles from the second edge of a %0d-cycle reset",
-               ControlCount, checked, reset_cycles);
+      $display(
+          "PASS reset_x: %0d control outputs known in %0d cycles from the second edge of a %0d-cycle reset",
+          ControlCount, checked, reset_cycles);
     end else begin
       $display("FAIL reset_x: unknown control outputs in %0d of %0d cycles", failures, checked);
       $error("control outputs unknown after reset");

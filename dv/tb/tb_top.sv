@@ -51,13 +51,11 @@ module tb_top;
   logic irq;
 
   // A netlist carries no parameters, so it must be built for TB_TERMINALS
-`ifdef TB_NETLIST
-  oc_top u_dut (
-`else
   oc_top #(
+`ifndef TB_NETLIST
       .Terminals(Terminals)
-  ) u_dut (
 `endif
+  ) u_dut (
       .clk            (clk),
       .rst_n          (sys.rst_n),
       .s_axil_awaddr  (axil.awaddr),

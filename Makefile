@@ -327,7 +327,7 @@ GLS_TEST      ?= smoke
 GLS_SEED      ?= 1
 GLS_NETLIST   := $(GLS_BUILD)/synth/oc_top.v
 GLS_RESET_NETLIST ?= $(SYNTH_BUILD)/oc_top.v
-GLS_RESET_ARGS    ?= +RESET_CYCLES=16 +CHECK_CYCLES=20000
+GLS_RESET_ARGS    ?= +RESET_CYCLES=16 +CHECK_CYCLES=32000
 CELL_MODELS   := $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*.v)
 
 $(GLS_NETLIST): $(RTL) $(RTL_LIST) $(SYNTH_SDC)

@@ -15,7 +15,7 @@ module tb_reset;
   initial begin
     if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles) || reset_cycles < 2) reset_cycles = 16;
     if (!$value$plusargs("CHECK_CYCLES=%d", check_cycles)) check_cycles = 20_000;
-    if (!$value$plusargs("TICK_CYCLES=%d", tick_cycles)) tick_cycles = 4;
+    if (!$value$plusargs("TICK_CYCLES=%d", tick_cycles)) tick_cycles = 16;
   end
 
   // ---------------------------------------------------------------------------
@@ -242,10 +242,13 @@ module tb_reset;
     repeat (reset_cycles - 2) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Enable every interrupt, then make one write and one read that are refused
+    // Enable every interrupt, then make one write and one read that are refused.
+    // A lead of 2 lets the first plan finish and leave within about 30,000
+    // cycles at full size.
     repeat (64) @(posedge clk);
     write_reg(RegIrqEnable, '1);
     write_reg(RegLead, 0);
+    write_reg(RegLead, 2);
     read_reg(RegStatus);
     read_reg(12'hFFC);
 

@@ -50,8 +50,11 @@ module tb_top;
   // ---------------------------------------------------------------------------
   logic irq;
 
+  // A netlist carries no parameters, so it must be built for TB_TERMINALS
   oc_top #(
+`ifndef TB_NETLIST
       .Terminals(Terminals)
+`endif
   ) u_dut (
       .clk            (clk),
       .rst_n          (sys.rst_n),

@@ -381,25 +381,27 @@ module oc_alloc
   // ---------------------------------------------------------------------------
   // CRA pass
   // ---------------------------------------------------------------------------
-  logic cra_unplaced;
+  logic         cra_unplaced;
+  burst_count_t cra_unplaced_bursts;
 
   oc_alloc_cra #(
       .Terminals(Terminals)
   ) u_cra (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (cra_start),
-      .done        (cra_done),
-      .burst       (cra_burst.alloc),
-      .placed      (cra_placed),
-      .placed_group(cra_placed_group),
-      .placed_class(cra_placed_class),
-      .unplaced    (cra_unplaced),
-      .entry_en    (cra_entry_en),
-      .entry_we    (cra_entry_we),
-      .entry_addr  (cra_entry_addr),
-      .entry_wdata (cra_entry_wdata),
-      .entry_rdata (entry_rdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (cra_start),
+      .done           (cra_done),
+      .burst          (cra_burst.alloc),
+      .placed         (cra_placed),
+      .placed_group   (cra_placed_group),
+      .placed_class   (cra_placed_class),
+      .unplaced       (cra_unplaced),
+      .unplaced_bursts(cra_unplaced_bursts),
+      .entry_en       (cra_entry_en),
+      .entry_we       (cra_entry_we),
+      .entry_addr     (cra_entry_addr),
+      .entry_wdata    (cra_entry_wdata),
+      .entry_rdata    (entry_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -455,9 +457,11 @@ module oc_alloc
       .start_value (start_value)
   );
 
+  // A pass counts one burst per event
   always_comb begin
     events.unplaced         = '0;
     events.unplaced[CatCra] = cra_unplaced;
+    events.unplaced_bursts  = cra_unplaced ? cra_unplaced_bursts : burst_count_t'(1);
     if (pass_unplaced) begin
       events.unplaced[pass_category(pass)] = 1'b1;
     end

@@ -18,11 +18,12 @@ module oc_alloc_cra
 
     oc_burst_if.alloc burst,
 
-    // Placements, and unplaced bursts one pulse each
-    output logic   placed,
-    output group_t placed_group,
-    output class_t placed_class,
-    output logic   unplaced,
+    // Placements, and the unplaced rest of a terminal in one event
+    output logic         placed,
+    output group_t       placed_group,
+    output class_t       placed_class,
+    output logic         unplaced,
+    output burst_count_t unplaced_bursts,
 
     // Demand table port
     output logic                      entry_en,
@@ -34,7 +35,6 @@ module oc_alloc_cra
 
   localparam int unsigned VisitDepth = 2;
   localparam int unsigned VisitCountW = $clog2(VisitDepth + 1);
-  localparam int unsigned BacklogW = $clog2(Terminals * (NumBurstCounts - 1) + 1);
 
   typedef logic [AddrW-1:0] addr_t;
 
@@ -285,8 +285,6 @@ module oc_alloc_cra
   // ---------------------------------------------------------------------------
   // Writeback and unplaced count
   // ---------------------------------------------------------------------------
-  logic [BacklogW-1:0] backlog;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       writeback_valid <= 1'b0;
@@ -303,23 +301,15 @@ module oc_alloc_cra
     end
   end
 
-  assign entry_en    = writeback_valid || read_grant;
-  assign entry_we    = writeback_valid;
-  assign entry_addr  = writeback_valid ? writeback_tid : walk_tid;
-  assign entry_wdata = writeback_entry;
+  assign entry_en        = writeback_valid || read_grant;
+  assign entry_we        = writeback_valid;
+  assign entry_addr      = writeback_valid ? writeback_tid : walk_tid;
+  assign entry_wdata     = writeback_entry;
 
-  // The event port counts one burst a cycle, so a terminal that ends with
-  // bursts left queues them here while the pass goes on.
-  assign unplaced = (backlog != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      backlog <= '0;
-    end else begin
-      backlog <= backlog - BacklogW'(unplaced)
-          + ((finish_miss || finish_idle) ? BacklogW'(bursts_left) : '0);
-    end
-  end
+  // A terminal writes back a non-zero count only when it ran out of classes,
+  // and that count is its unplaced rest.
+  assign unplaced        = writeback_valid && (writeback_entry.cra_left != '0);
+  assign unplaced_bursts = writeback_entry.cra_left;
 
   // ---------------------------------------------------------------------------
   // Pass end
@@ -333,7 +323,7 @@ module oc_alloc_cra
       if (start) begin
         running <= 1'b1;
       end else if (running && !walking && !read_pending && !visit_valid && !active
-                   && !writeback_valid && (backlog == '0)) begin
+                   && !writeback_valid) begin
         running <= 1'b0;
         done    <= 1'b1;
       end

@@ -23,6 +23,7 @@ module oc_cmd_counters
   logic [     CountW-1:0] clipped_q;
   logic [     CountW-1:0] discarded_q;
   logic [     CountW-1:0] moved_q;
+  logic [     CountW-1:0] unplaced_q;
   logic [     CountW-1:0] cycles_q;
   logic [     CountW-1:0] records_q;
 
@@ -54,6 +55,7 @@ module oc_cmd_counters
       clipped_q   <= '0;
       discarded_q <= '0;
       moved_q     <= '0;
+      unplaced_q  <= '0;
       cycles_q    <= '0;
       records_q   <= '0;
     end else begin
@@ -61,6 +63,7 @@ module oc_cmd_counters
       clipped_q   <= CountW'(events.vbdc_clipped_bytes);
       discarded_q <= CountW'(events.vbdc_discarded_bytes);
       moved_q     <= events.vbdc_bytes;
+      unplaced_q  <= CountW'(events.unplaced_bursts);
       cycles_q    <= events.plan_cycles;
       records_q   <= CountW'(events.plan_records);
     end
@@ -79,6 +82,10 @@ module oc_cmd_counters
     step[CntVbdcDiscarded] = discarded_q;
     step[CntVbdcGranted]   = moved_q;
     step[CntVbdcDropped]   = moved_q;
+    step[CntUnplacedCra]   = unplaced_q;
+    step[CntUnplacedRbdc]  = unplaced_q;
+    step[CntUnplacedVbdc]  = unplaced_q;
+    step[CntUnplacedFca]   = unplaced_q;
   end
 
   always_ff @(posedge clk) begin

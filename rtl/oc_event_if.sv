@@ -17,6 +17,7 @@ interface oc_event_if;
 
   // oc_alloc
   logic [3:0]       unplaced;
+  burst_count_t     unplaced_bursts;
 
   // oc_seq
   logic             plan_done;
@@ -43,7 +44,10 @@ interface oc_event_if;
 
   modport mcs(output no_usable_class);
 
-  modport alloc(output unplaced);
+  modport alloc(
+      output unplaced,
+      output unplaced_bursts
+  );
 
   modport seq(
       output plan_done,
@@ -70,6 +74,7 @@ interface oc_event_if;
       input vbdc_discarded_bytes,
       input no_usable_class,
       input unplaced,
+      input unplaced_bursts,
       input plan_done,
       input plan_cra_only,
       input plan_skipped,

@@ -36,7 +36,8 @@ module oc_alloc_checker
     input burst_rsp_t rsp,
 
     // Events
-    input logic [3:0] unplaced,
+    input logic         [3:0] unplaced,
+    input burst_count_t       unplaced_bursts,
 
     // Probes inside the unit, connected when Probes is set
     input pass_e       pass = PassIdle,
@@ -447,6 +448,16 @@ module oc_alloc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (unplaced & ~(4'b0001 << CatCra)) != '0 |-> step == StepPasses)
   else $error("unplaced burst counted outside the passes");
+
+  a_unplaced_one :
+  assert property (@(posedge clk) disable iff (!rst_n) unplaced != '0 |-> $onehot(unplaced))
+  else $error("unplaced bursts of two categories in one cycle");
+
+  a_unplaced_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unplaced != '0 |-> unplaced_bursts != '0
+      && (unplaced[CatCra] || unplaced_bursts == burst_count_t'(1)))
+  else $error("unplaced event of %0d bursts", $sampled(unplaced_bursts));
 
   a_known_ctrl :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -249,6 +249,7 @@ bind oc_alloc oc_alloc_checker #(
     .rsp_valid      (burst.rsp_valid),
     .rsp            (burst.rsp),
     .unplaced       (events.unplaced),
+    .unplaced_bursts(events.unplaced_bursts),
     .pass           (u_pass.pass),
     .visit          (u_pass.visit),
     .visit_placed   (u_pass.visit_placed),

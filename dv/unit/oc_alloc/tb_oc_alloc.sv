@@ -123,6 +123,7 @@ module tb_oc_alloc
       .rsp_valid      (burst.rsp_valid),
       .rsp            (burst.rsp),
       .unplaced       (events.unplaced),
+      .unplaced_bursts(events.unplaced_bursts),
       .pass           (u_pass.pass),
       .visit          (u_pass.visit),
       .visit_placed   (u_pass.visit_placed),
@@ -178,7 +179,7 @@ module tb_oc_alloc
   int unsigned     pass_requests;
   int unsigned     seeded_requests;
   int unsigned     handbacks;
-  int unsigned     unplaced_pulses     [4];
+  int unsigned     unplaced_seen       [4];
   int unsigned     visits;
   int unsigned     placing_visits;
   longint unsigned compute_cycle;
@@ -396,7 +397,7 @@ module tb_oc_alloc
       plan_active = 1'b0;
     end else begin
       for (int category = 0; category < 4; category++) begin
-        if (events.unplaced[category]) unplaced_pulses[category]++;
+        if (events.unplaced[category]) unplaced_seen[category] += events.unplaced_bursts;
       end
       if (u_dut.u_pass.visit) begin
         visits++;
@@ -623,7 +624,7 @@ module tb_oc_alloc
     visits              = 0;
     placing_visits      = 0;
     same_turnaround_max = 0;
-    foreach (unplaced_pulses[category]) unplaced_pulses[category] = 0;
+    foreach (unplaced_seen[category]) unplaced_seen[category] = 0;
     expected_req_tid = Terminals - 1;
     done_seen        = 1'b0;
     next_row         = 0;
@@ -684,10 +685,9 @@ module tb_oc_alloc
           && cra_done_cycle < done_cycle)) begin
       fail("plan pulses out of order");
     end
-    if (unplaced_pulses[CatCra] != model.unplaced[CatCra]) begin
+    if (unplaced_seen[CatCra] != model.unplaced[CatCra]) begin
       fail($sformatf(
-           "%0d unplaced CRA bursts, expected %0d", unplaced_pulses[CatCra], model.unplaced[CatCra]
-           ));
+           "%0d unplaced CRA bursts, expected %0d", unplaced_seen[CatCra], model.unplaced[CatCra]));
     end
     if (done_cra_only) begin
       stop_model();
@@ -696,10 +696,10 @@ module tb_oc_alloc
         fail("plan finished while the model still expects bursts");
       end
       for (int category = CatRbdc; category <= CatFca; category++) begin
-        if (unplaced_pulses[category] != model.unplaced[category]) begin
+        if (unplaced_seen[category] != model.unplaced[category]) begin
           fail($sformatf(
                "%0d unplaced bursts of category %0d, expected %0d",
-               unplaced_pulses[category],
+               unplaced_seen[category],
                category,
                model.unplaced[category]
                ));
@@ -721,14 +721,14 @@ module tb_oc_alloc
 
     seeded_total += seeded_requests;
     handbacks_total += handbacks;
-    foreach (unplaced_total[category]) unplaced_total[category] += unplaced_pulses[category];
+    foreach (unplaced_total[category]) unplaced_total[category] += unplaced_seen[category];
     cra_only_total += done_cra_only;
     pass_requests_total += pass_requests;
     if (!done_cra_only) granted_total += model.granted_bytes;
     $display("%s scan %5d cra %6d passes %6d bursts %5d visits %5d unplaced %4d %4d %4d %4d %s",
              pad(name), scan_done_cycle - compute_cycle, cra_done_cycle - scan_done_cycle,
-             done_cycle - cra_done_cycle, burst_requests, visits, unplaced_pulses[CatCra],
-             unplaced_pulses[CatRbdc], unplaced_pulses[CatVbdc], unplaced_pulses[CatFca],
+             done_cycle - cra_done_cycle, burst_requests, visits, unplaced_seen[CatCra],
+             unplaced_seen[CatRbdc], unplaced_seen[CatVbdc], unplaced_seen[CatFca],
              done_cra_only ? "CRA-only" : "complete");
     if (errors == errors_before) plans_passed++;
     else plans_failed++;
@@ -861,7 +861,7 @@ module tb_oc_alloc
     expect_true(!done_cra_only, "every class full: plan not complete");
     expect_true(model.all_full(), "every class full: the model left free slots");
     expect_true(u_dut.u_drr.full == '1, "every class full: the unit left free slots");
-    expect_true(unplaced_pulses[CatRbdc] != 0, "every class full: no unplaced RBDC burst");
+    expect_true(unplaced_seen[CatRbdc] != 0, "every class full: no unplaced RBDC burst");
     expect_true(model.stage_requests[StageFca] == 0, "every class full: FCA requests");
     finish_case("every class full", errors_before);
   endtask

@@ -430,6 +430,7 @@ module tb_oc_cmd;
     events.vbdc_discarded_bytes = '0;
     events.no_usable_class      = 1'b0;
     events.unplaced             = '0;
+    events.unplaced_bursts      = 8'd1;
     events.plan_done            = 1'b0;
     events.plan_cra_only        = 1'b0;
     events.plan_skipped         = 1'b0;

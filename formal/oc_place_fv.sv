@@ -344,7 +344,8 @@ module oc_place_fv
     end
   end
 
-  assign in_flight = u_place.stage1 || u_place.stage2 || u_place.stage3 || u_place.stage4;
+  assign in_flight = u_place.stage0 || u_place.stage1 || u_place.stage2 || u_place.stage3
+                   || u_place.stage4;
 
   always_comb begin
     if (rst_n) begin
@@ -365,8 +366,8 @@ module oc_place_fv
       l_row_given : assert (row_given == Rows'((1 << rows_given) - 1));
       l_row_bound : assert (32'(rows_given) <= Rows);
       l_waiting :
-      assert (32'(wait_count) == 32'(u_place.stage1) + 32'(u_place.stage2)
-                          + 32'(u_place.stage3) + 32'(u_place.stage4));
+      assert (32'(wait_count) == 32'(u_place.stage0) + 32'(u_place.stage1)
+                          + 32'(u_place.stage2) + 32'(u_place.stage3) + 32'(u_place.stage4));
       l_one_stage : assert (wait_count <= 1);
       l_ring : assert (wait_tail - wait_head == WaitIdxW'(wait_count));
       l_request : assert (wait_count == '0 || u_place.request == waiting[wait_tail-1'b1]);

@@ -60,28 +60,32 @@ module oc_place
   // ---------------------------------------------------------------------------
   // Request accept
   // ---------------------------------------------------------------------------
-  // The next request enters while the previous one is in stage 4. Its
-  // updates land at the end of that cycle, before the new request reads the
-  // free-slot vectors (stage 1) or the occupancy (stage 2), and its timeline
-  // row is forwarded.
+  // The request is registered before it addresses the timeline RAM (stage 0),
+  // so no path runs from the allocator into the macros. The next request
+  // enters while the previous one is in stage 4. Its updates land at the end
+  // of that cycle, before the new request reads the free-slot vectors
+  // (stage 1) or the occupancy (stage 2), and its timeline row is forwarded.
   logic       accept;
+  logic       stage0;
   logic       stage1;
   logic       stage2;
   logic       stage3;
   logic       stage4;
   burst_req_t request;
 
-  assign burst.req_ready = setup_ready & ~(stage1 | stage2 | stage3);
+  assign burst.req_ready = setup_ready & ~(stage0 | stage1 | stage2 | stage3);
   assign accept          = burst.req_valid & burst.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      stage0 <= 1'b0;
       stage1 <= 1'b0;
       stage2 <= 1'b0;
       stage3 <= 1'b0;
       stage4 <= 1'b0;
     end else begin
-      stage1 <= accept;
+      stage0 <= accept;
+      stage1 <= stage0;
       stage2 <= stage1;
       stage3 <= stage2;
       stage4 <= stage3;
@@ -106,20 +110,20 @@ module oc_place
       .Units(Units),
       .Rows (Rows)
   ) u_timeline (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .accept        (accept),
-      .accept_row    (RowIdxW'(burst.req.row)),
-      .accept_row_new(burst.req.row_new),
-      .stage1        (stage1),
-      .row_new       (request.row_new),
-      .seed          (request.seed_unit0),
-      .row           (row),
-      .place         (stage4 & found),
-      .place_row     (place_row),
-      .place_start   (start),
-      .place_class   (request.burst_class)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .stage0      (stage0),
+      .read_row    (RowIdxW'(request.row)),
+      .read_row_new(request.row_new),
+      .stage1      (stage1),
+      .row_new     (request.row_new),
+      .seed        (request.seed_unit0),
+      .row         (row),
+      .place       (stage4 & found),
+      .place_row   (place_row),
+      .place_start (start),
+      .place_class (request.burst_class)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,10 +15,10 @@ module oc_place_timeline
     // Plan start
     input logic clear,
 
-    // Request accept
-    input logic               accept,
-    input logic [RowIdxW-1:0] accept_row,
-    input logic               accept_row_new,
+    // Stage 0: registered request reads its row
+    input logic               stage0,
+    input logic [RowIdxW-1:0] read_row,
+    input logic               read_row_new,
 
     // Stage 1: row as the search sees it
     input  logic             stage1,
@@ -47,11 +47,11 @@ module oc_place_timeline
   logic [  Units-1:0] pending_data;
 
   // A read for a new request wins the port. The pending write then goes in
-  // the next cycle, which never holds an accept.
-  assign read     = accept & ~accept_row_new;
+  // the next cycle, which is stage 1 and never holds a read.
+  assign read     = stage0 & ~read_row_new;
   assign ram_we   = pending & ~read;
   assign ram_en   = read | pending;
-  assign ram_addr = read ? accept_row : pending_row;
+  assign ram_addr = read ? read_row : pending_row;
 
   oc_ram_1rw #(
       .Depth(Rows),
@@ -68,13 +68,14 @@ module oc_place_timeline
   // ---------------------------------------------------------------------------
   // Row source
   // ---------------------------------------------------------------------------
-  // A request for the row being placed in stage 4, or still waiting in the
-  // pending write, takes the row from pending_data instead of the RAM.
+  // A request for the row still waiting in the pending write takes the row
+  // from pending_data instead of the RAM. The burst placed in the accept
+  // cycle is already pending in stage 0.
   logic forward_q;
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      forward_q <= (place & (place_row == accept_row)) | (pending & (pending_row == accept_row));
+    if (stage0) begin
+      forward_q <= pending & (pending_row == read_row);
     end
   end
 

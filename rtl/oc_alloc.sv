@@ -273,6 +273,7 @@ module oc_alloc
   addr_t                       pred;
   logic                        nonempty;
   logic                        under_limit;
+  logic                        servable;
   logic                        under_cap;
   logic        [NumGroups-1:0] eligible;
   logic                        credit;
@@ -314,6 +315,7 @@ module oc_alloc
       .pred         (pred),
       .nonempty     (nonempty),
       .under_limit  (under_limit),
+      .servable     (servable),
       .under_cap    (under_cap),
       .eligible     (eligible),
       .credit       (credit),
@@ -439,6 +441,7 @@ module oc_alloc
       .pred        (pred),
       .nonempty    (nonempty),
       .under_limit (under_limit),
+      .servable    (servable),
       .under_cap   (under_cap),
       .eligible    (eligible),
       .credit      (credit),

@@ -39,6 +39,7 @@ module oc_alloc_drr
     output logic      [    AddrW-1:0] pred,
     output logic                      nonempty,
     output logic                      under_limit,
+    output logic                      servable,
     output logic                      under_cap,
     output logic      [NumGroups-1:0] eligible,
     output logic                      credit,
@@ -156,31 +157,63 @@ module oc_alloc_drr
 
   // Three lists in a two-bit index, so the entries are picked by compare
   logic [NumGroups-1:0] list_populated;
+  logic                 list_inserted;
 
   always_comb begin
     cursor         = cursors[ListAll][group];
     pred           = preds[ListAll][group];
     list_populated = populated[ListAll];
+    list_inserted  = insert_member[ListAll];
     for (int index = 0; index < NumLists; index++) begin
       if (list == list_e'(index)) begin
         cursor         = cursors[index][group];
         pred           = preds[index][group];
         list_populated = populated[index];
+        list_inserted  = insert_member[index];
       end
     end
   end
 
-  assign nonempty = list_populated[group];
+  // Selected list state
+  // Registered from this cycle's group and list with this cycle's update.
+  // The pass reads it from the second cycle after a change of group or list.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nonempty <= 1'b0;
+    end else if (begin_plan) begin
+      nonempty <= 1'b0;
+    end else if (insert) begin
+      nonempty <= list_populated[group] || (insert_group == group && list_inserted);
+    end else if (step) begin
+      nonempty <= !step_empty;
+    end else begin
+      nonempty <= list_populated[group];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Group totals
   // ---------------------------------------------------------------------------
   // The comparisons with the limits are registered with the totals, which
   // keeps them off the path from the selected group to the burst request.
+  // The step flags hold the comparisons after one more burst. Each flag is
+  // worked out for both outcomes of this cycle's placement, so the group of
+  // the placement only picks between them.
   slot_count_t [NumGroups-1:0] totals;
   slot_count_t [NumGroups-1:0] totals_next;
   logic        [NumGroups-1:0] below_limit;
   logic        [NumGroups-1:0] below_cap;
+  logic        [NumGroups-1:0] below_limit_step;
+  logic        [NumGroups-1:0] below_cap_step;
+  logic        [NumGroups-1:0] below_limit_next;
+  logic        [NumGroups-1:0] below_cap_next;
+  logic        [NumGroups-1:0] below_limit_step_next;
+  logic        [NumGroups-1:0] below_cap_step_next;
+  logic                        placed_here;
+
+  function automatic logic total_below(slot_count_t total, logic [1:0] extra, slot_count_t limit);
+    return ({1'b0, total} + (SlotCountW + 1)'(extra)) < {1'b0, limit};
+  endfunction
 
   always_comb begin
     totals_next = totals;
@@ -191,23 +224,60 @@ module oc_alloc_drr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      totals      <= '0;
-      below_limit <= '0;
-      below_cap   <= '0;
-    end else begin
-      totals <= totals_next;
-      for (int g = 0; g < NumGroups; g++) begin
-        below_cap[g] <= (totals_next[g] < tables.group_cap[g]);
-        below_limit[g] <= (totals_next[g] < tables.group_guarantee[g])
-            && (totals_next[g] < tables.group_cap[g]);
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [2:0] cap_flags;
+      logic [2:0] limit_flags;
+      for (int unsigned extra = 0; extra < 3; extra++) begin
+        cap_flags[extra] = total_below(totals[g], 2'(extra), tables.group_cap[g]);
+        limit_flags[extra] = total_below(totals[g], 2'(extra), tables.group_guarantee[g]) &&
+            cap_flags[extra];
+      end
+      if (begin_plan) begin
+        below_cap_next[g] = total_below('0, 2'd0, tables.group_cap[g]);
+        below_cap_step_next[g] = total_below('0, 2'd1, tables.group_cap[g]);
+        below_limit_next[g] = total_below('0, 2'd0, tables.group_guarantee[g]) && below_cap_next[g];
+        below_limit_step_next[g] = total_below('0, 2'd1, tables.group_guarantee[g]) &&
+            below_cap_step_next[g];
+      end else if (placed && placed_group == group_t'(g)) begin
+        below_cap_next[g]        = cap_flags[1];
+        below_cap_step_next[g]   = cap_flags[2];
+        below_limit_next[g]      = limit_flags[1];
+        below_limit_step_next[g] = limit_flags[2];
+      end else begin
+        below_cap_next[g]        = cap_flags[0];
+        below_cap_step_next[g]   = cap_flags[1];
+        below_limit_next[g]      = limit_flags[0];
+        below_limit_step_next[g] = limit_flags[1];
       end
     end
   end
 
-  assign under_limit = below_limit[group];
-  assign under_cap   = below_cap[group];
+  assign placed_here = placed && (placed_group == group);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      totals           <= '0;
+      below_limit      <= '0;
+      below_cap        <= '0;
+      below_limit_step <= '0;
+      below_cap_step   <= '0;
+      under_limit      <= 1'b0;
+      under_cap        <= 1'b0;
+    end else begin
+      totals           <= totals_next;
+      below_limit      <= below_limit_next;
+      below_cap        <= below_cap_next;
+      below_limit_step <= below_limit_step_next;
+      below_cap_step   <= below_cap_step_next;
+      under_limit      <= placed_here ? below_limit_step[group] : below_limit[group];
+      under_cap        <= placed_here ? below_cap_step[group] : below_cap[group];
+    end
+  end
+
+  // The guarantee pass decides whether to serve a group in the cycle it
+  // selects it, so this one is read directly.
+  assign servable = list_populated[group] && below_limit[group];
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -273,21 +343,39 @@ module oc_alloc_drr
   group_t   [NumWeighted-1:0]                starts;
   group_t   [NumWeighted-1:0]                starts_kept;
   deficit_t                                  deficit;
+  deficit_t                                  deficit_stored;
   deficit_t                                  deficit_next;
+  logic                                      deficit_write;
+  logic     [    WeightW-1:0]                weight;
   logic     [     DeficitW:0]                raised;
 
   always_comb begin
-    deficit     = deficits[WeightedFca][group];
-    start_group = starts[WeightedFca];
+    deficit_stored = deficits[WeightedFca][group];
+    start_group    = starts[WeightedFca];
     for (int index = 0; index < NumWeighted; index++) begin
       if (weighted == weighted_e'(index)) begin
-        deficit     = deficits[index][group];
-        start_group = starts[index];
+        deficit_stored = deficits[index][group];
+        start_group    = starts[index];
       end
     end
   end
 
-  assign raised = {1'b0, deficit} + (DeficitW + 1)'(tables.group_weight[group]);
+  // The selected deficit and weight are registered like the list state
+  // above, so the pass raises a deficit no sooner than the second cycle
+  // after it changes group.
+  assign deficit_write = raise || clear || consume;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deficit <= '0;
+      weight  <= '0;
+    end else begin
+      deficit <= deficit_write ? deficit_next : deficit_stored;
+      weight  <= tables.group_weight[group];
+    end
+  end
+
+  assign raised = {1'b0, deficit} + (DeficitW + 1)'(weight);
 
   always_comb begin
     deficit_next = deficit;
@@ -315,7 +403,9 @@ module oc_alloc_drr
     end else begin
       for (int index = 0; index < NumWeighted; index++) begin
         if (weighted == weighted_e'(index)) begin
-          deficits[index][group] <= deficit_next;
+          if (deficit_write) begin
+            deficits[index][group] <= deficit_next;
+          end
           if (start_set) begin
             starts[index] <= start_value;
           end

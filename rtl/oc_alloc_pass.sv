@@ -47,6 +47,7 @@ module oc_alloc_pass
     input  logic        [    AddrW-1:0] pred,
     input  logic                        nonempty,
     input  logic                        under_limit,
+    input  logic                        servable,
     input  logic                        under_cap,
     input  logic        [NumGroups-1:0] eligible,
     input  logic                        credit,
@@ -72,6 +73,7 @@ module oc_alloc_pass
   typedef enum logic [2:0] {
     CtlIdle,
     CtlEnter,
+    CtlSettle,
     CtlPick,
     CtlRaise,
     CtlServe
@@ -467,14 +469,16 @@ module oc_alloc_pass
   // ---------------------------------------------------------------------------
   // RAM ports
   // ---------------------------------------------------------------------------
+  // A fetch never meets a writeback or a member fetched ahead, which are the
+  // only sources of a visit, so registers alone pick the address.
   assign entry_en     = fetch || (visit && visit_write);
   assign entry_we     = visit && visit_write;
-  assign entry_addr   = entry_we ? visit_tid : fetch_tid;
+  assign entry_addr   = wb_valid ? wb_tid : (ahead_valid ? ahead.tid : fetch_tid);
   assign entry_wdata  = visit_entry;
 
   assign next_en      = fetch || pred_write;
   assign next_we      = pred_write;
-  assign next_addr    = pred_write ? pred : fetch_tid;
+  assign next_addr    = (wb_valid || ahead_valid) ? pred : fetch_tid;
   assign next_wdata   = visit_next;
 
   // ---------------------------------------------------------------------------
@@ -539,6 +543,10 @@ module oc_alloc_pass
           group <= weighted ? start_group : '0;
         end
 
+        // The deficit of the selected group is registered, so a weighted
+        // pass waits one cycle after it picks a group before the raise.
+        CtlSettle: ctl <= CtlRaise;
+
         CtlPick: begin
           if (abort_plan) begin
             ctl  <= CtlIdle;
@@ -550,10 +558,10 @@ module oc_alloc_pass
               pass <= pass_after(pass);
               done <= (pass == PassFca);
             end else begin
-              ctl   <= CtlRaise;
+              ctl   <= CtlSettle;
               group <= chosen;
             end
-          end else if (nonempty && under_limit) begin
+          end else if (servable) begin
             ctl <= CtlServe;
           end else if (group == LastGroup) begin
             ctl  <= CtlEnter;

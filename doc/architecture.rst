@@ -171,22 +171,39 @@ cycles of the one-port table, which gives two cycles per tid. Each tid is
 inserted at the head of its group's lists, and the 32 closures write all three
 lists at once. The CRA pass walks the table in ascending tid order and builds
 each next request from the placer's response in the same cycle. Burst targets
-come from a 256-entry constant table, so no divide is needed.
+come from a 256-entry constant table, so no divide is needed. A terminal whose
+classes are all blocked writes back its remaining CRA bursts, and the same
+count goes to UNPLACED_CRA in one counter event, so demand that cannot be
+placed adds no cycles to the pass.
+
+The other passes fetch one list member ahead of the visit in flight. Whether
+the selected group's list is empty, whether the group is below its limit and
+its cap, and its deficit and weight are registered from the group and list of
+the cycle before, which keeps the group multiplexers off the paths into the
+table ports. A guarantee pass decides whether to serve a group from unregistered
+copies of the first two and serves it in the next cycle. A weighted pass waits
+one cycle after it picks a group before it raises the deficit, so serving a
+group costs seven cycles beside its searches.
 
 6.5 oc_place
 ------------
 
 The placer latches the tables at the start of the computation, announces the
 plan to oc_out one cycle later and computes the slot bases one carrier per
-cycle, so it is ready about 65 cycles after the start. A search takes four
-cycles from acceptance to response, whether it places or fails. The first
-stage reduces the timeline row over ``2^k`` units and masks it with the class
-free-slot vector and the target. The second finds the lowest candidate in each
-group of 32 slots and selects that group's occupancy column. The third picks
-the first group, wrapping once, and the lowest free carrier. Occupancy is
-kept in flops (320 columns of 64 carriers) with a written vector, so nothing
-is cleared word by word at plan start. A one-entry pending write forwards the
-row being placed to a following request for the same terminal.
+cycle, so it is ready about 65 cycles after the start. An accepted request is
+registered and reads its timeline row in the next cycle (stage 0), so no path
+runs from the allocator into the timeline macros. A search takes five cycles
+from acceptance to response, whether it places or fails, and the next request
+is accepted in the response cycle, which gives one search every five cycles.
+Stage 1 reduces the timeline row over ``2^k`` units and masks it with the
+class free-slot vector and the target. Stage 2 finds the lowest candidate in
+each group of 32 slots and selects that group's occupancy column. Stage 3
+picks the first group, wrapping once, and the lowest free carrier, and stage 4
+presents the response and writes the occupancy, the timeline and the plan
+entry. Occupancy is kept in flops (320 columns of 64 carriers) with a written
+vector, so nothing is cleared word by word at plan start. A one-entry pending
+write forwards the row being placed to a following request for the same
+terminal.
 
 6.6 oc_seq and oc_out
 ---------------------
@@ -204,21 +221,40 @@ registered.
 7 Budgets
 =========
 
-The design's own worst case for a full plan of 8,192 terminals and 4,096
-slots is estimated below, against the specification's limit of 800,000
-cycles.
+The table below bounds the worst case of a full plan of 8,192 terminals and
+4,096 slots by the cycle costs of the RTL, against the specification's limit
+of 800,000 cycles from the start. Each row bounds its own step, and no load
+reaches every row at once. The bound counts 4,090 slots, the most that enabled
+carriers can hold, because every carrier holds a multiple of ten slots.
 
-=================================================== ============
-Step                                                Cycles
-=================================================== ============
-Drain, bank swap and slot bases                     1,200
-Scan at two cycles per tid, list closures           16,700
-Visits at three cycles each                         111,000
-Round overhead                                      15,000
-Searches that place, six cycles each                25,000
-Searches that fail, at most six per terminal        295,000
-Total                                               464,000
-=================================================== ============
+================================= ======= =====================================================
+Step                              Cycles  Derivation
+================================= ======= =====================================================
+Drain and bank swap               400     At most 16 queued commands are drained, the slowest a
+                                          MODCOD stage of 22 cycles, before the swap.
+Slot bases                        0       The 64 carriers take one cycle each while the scan
+                                          runs.
+Scan and list closures            16,500  Each tid takes two cycles of the demand table, plus the
+                                          fill of the snapshot pipeline.
+CRA walk without searches         8,200   A tid that issues no search costs one read cycle, and
+                                          the walk is otherwise hidden behind the searches.
+Searches that place               20,500  At most 4,090 bursts are placed, each search taking
+                                          five cycles.
+Searches that fail                245,800 A failed search blocks its class for the terminal, so
+                                          at most 6 x 8,192 fail, at five cycles each.
+Visits without a search           73,800  A member is unlinked at most once per list, and such a
+                                          visit takes three cycles, for 3 x 8,192 visits.
+Weighted rounds of one burst      29,300  Serving a group costs seven cycles beside its
+                                          searches, once per placed burst or emptied list.
+Group and pass changes            400     Each guarantee pass takes four cycles per group, and
+                                          every pass two cycles to start and end.
+Total                             394,900
+================================= ======= =====================================================
+
+The load that comes nearest to the bound gives every terminal all six classes
+and more CRA bursts than it can place, so every terminal fails once in each
+class in the CRA pass. Its passes then only unlink members whose classes are
+all blocked, and by the same costs that load takes about 333,000 cycles.
 
 At 400 MHz a cycle is 2.5 ns, and at the slow corner a 32-bit add takes about
 1.1 ns and a 16 x 16 multiply about 1.5 ns. The wide reductions of the search,

@@ -236,8 +236,9 @@ Slot bases                        0       The 64 carriers take one cycle each wh
                                           runs.
 Scan and list closures            16,500  Each tid takes two cycles of the demand table, plus the
                                           fill of the snapshot pipeline.
-CRA walk without searches         8,200   A tid that issues no search costs one read cycle, and
-                                          the walk is otherwise hidden behind the searches.
+CRA walk without searches         16,400  A tid that issues no search costs at most its read and
+                                          its writeback, and the rest of the walk is hidden
+                                          behind the searches.
 Searches that place               20,500  At most 4,090 bursts are placed, each search taking
                                           five cycles.
 Searches that fail                245,800 A failed search blocks its class for the terminal, so
@@ -248,7 +249,7 @@ Weighted rounds of one burst      29,300  Serving a group costs seven cycles bes
                                           searches, once per placed burst or emptied list.
 Group and pass changes            400     Each guarantee pass takes four cycles per group, and
                                           every pass two cycles to start and end.
-Total                             394,900
+Total                             403,100
 ================================= ======= =====================================================
 
 The load that comes nearest to the bound gives every terminal all six classes

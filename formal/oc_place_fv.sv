@@ -321,8 +321,13 @@ module oc_place_fv
     end
 
     for (int unsigned r = 0; r < Rows; r++) begin
-      row_view[r] = (u_place.u_timeline.pending && 32'(u_place.u_timeline.pending_row) == r) ?
-          u_place.u_timeline.pending_data : u_place.u_timeline.u_rows.g_array.storage[r];
+      if (u_place.u_timeline.mark && 32'(u_place.u_timeline.mark_row) == r) begin
+        row_view[r] = u_place.u_timeline.mark_data;
+      end else if (u_place.u_timeline.pending && 32'(u_place.u_timeline.pending_row) == r) begin
+        row_view[r] = u_place.u_timeline.pending_data;
+      end else begin
+        row_view[r] = u_place.u_timeline.u_rows.g_array.storage[r];
+      end
       row_match[r] = r >= 32'(rows_given) || row_view[r] == (row_units[r] | (row_units[r] << 1)
           | (row_units[r] >> 1) | Units'(row_seeded[r]));
     end

@@ -42,6 +42,8 @@ module oc_place_timeline
   logic [RowIdxW-1:0] ram_addr;
   logic [  Units-1:0] ram_rdata;
 
+  logic               mark;
+  logic [RowIdxW-1:0] mark_row;
   logic               pending;
   logic [RowIdxW-1:0] pending_row;
   logic [  Units-1:0] pending_data;
@@ -68,14 +70,14 @@ module oc_place_timeline
   // ---------------------------------------------------------------------------
   // Row source
   // ---------------------------------------------------------------------------
-  // A request for the row still waiting in the pending write takes the row
-  // from pending_data instead of the RAM. The burst placed in the accept
-  // cycle is already pending in stage 0.
+  // A request for the row in the mark stage or still waiting in the pending
+  // write takes the row from pending_data instead of the RAM. Either way
+  // pending_data holds it by stage 1.
   logic forward_q;
 
   always_ff @(posedge clk) begin
     if (stage0) begin
-      forward_q <= pending & (pending_row == read_row);
+      forward_q <= (mark & (mark_row == read_row)) | (pending & (pending_row == read_row));
     end
   end
 
@@ -100,16 +102,38 @@ module oc_place_timeline
   // ---------------------------------------------------------------------------
   // Burst and guard marks
   // ---------------------------------------------------------------------------
-  logic [  UnitW:0] guard_after;
-  logic [Units-1:0] marks;
+  // The marks are made one cycle after the placement (the mark stage), from
+  // registered values, to keep the wide compare off the placement path. The
+  // next request reads its row no sooner than that cycle and forwards from
+  // the mark stage, and row_q still holds the placed row then.
+  unit_t             mark_start;
+  logic  [  UnitW:0] guard_after;
+  logic  [Units-1:0] marks;
+  logic  [Units-1:0] mark_data;
 
-  assign guard_after = {1'b0, place_start} + ((UnitW + 1)'(1) << place_class);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark <= 1'b0;
+    end else begin
+      mark <= place & ~clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (place) begin
+      mark_row <= place_row;
+      mark_start <= place_start;
+      guard_after <= {1'b0, place_start} + ((UnitW + 1)'(1) << place_class);
+    end
+  end
 
   always_comb begin
     for (int unsigned u = 0; u < Units; u++) begin
-      marks[u] = ((UnitW + 1)'(u + 1) >= {1'b0, place_start}) & ((UnitW + 1)'(u) <= guard_after);
+      marks[u] = ((UnitW + 1)'(u + 1) >= {1'b0, mark_start}) & ((UnitW + 1)'(u) <= guard_after);
     end
   end
+
+  assign mark_data = row_q | marks;
 
   // ---------------------------------------------------------------------------
   // Pending write
@@ -119,7 +143,7 @@ module oc_place_timeline
       pending <= 1'b0;
     end else if (clear) begin
       pending <= 1'b0;
-    end else if (place) begin
+    end else if (mark) begin
       pending <= 1'b1;
     end else if (ram_we) begin
       pending <= 1'b0;
@@ -127,9 +151,9 @@ module oc_place_timeline
   end
 
   always_ff @(posedge clk) begin
-    if (place) begin
-      pending_row  <= place_row;
-      pending_data <= row_q | marks;
+    if (mark) begin
+      pending_row  <= mark_row;
+      pending_data <= mark_data;
     end
   end
 

@@ -68,18 +68,48 @@ module oc_alloc_drr
   // ---------------------------------------------------------------------------
   // List cursors
   // ---------------------------------------------------------------------------
-  addr_t [NumLists-1:0][NumGroups-1:0] pointers;
-  addr_t [NumLists-1:0][NumGroups-1:0] successors;
-  addr_t [NumLists-1:0][NumGroups-1:0] cursors;
-  addr_t [NumLists-1:0][NumGroups-1:0] preds;
-  logic  [NumLists-1:0][NumGroups-1:0] granted;
-  logic  [NumLists-1:0][NumGroups-1:0] populated;
-  logic  [NumLists-1:0][NumGroups-1:0] above;
-  logic  [NumLists-1:0][NumGroups-1:0] below;
+  addr_t  [NumLists-1:0][NumGroups-1:0] pointers;
+  addr_t  [NumLists-1:0][NumGroups-1:0] successors;
+  addr_t  [NumLists-1:0][NumGroups-1:0] cursors;
+  addr_t  [NumLists-1:0][NumGroups-1:0] preds;
+  logic   [NumLists-1:0][NumGroups-1:0] granted;
+  logic   [NumLists-1:0][NumGroups-1:0] populated;
+  logic   [NumLists-1:0][NumGroups-1:0] above;
+  logic   [NumLists-1:0][NumGroups-1:0] below;
 
   // The scan inserts in descending order. The cursor ends on the lowest member
   // at or above the pointer, else on the head, and its predecessor on the
   // highest member below the pointer, else on the tail.
+
+  // Insert stage
+  // An insert is compared with the pointers in its own cycle and applied in
+  // the next. The pointers change only at a commit, after the passes, and the
+  // list state is read where the insert is applied.
+  logic                                 insert_q;
+  addr_t                                insert_tid_q;
+  group_t                               insert_group_q;
+  logic   [NumLists-1:0]                insert_member_q;
+  logic   [NumLists-1:0]                insert_after_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      insert_q <= 1'b0;
+    end else begin
+      insert_q <= insert && !begin_plan;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert) begin
+      insert_tid_q    <= insert_tid;
+      insert_group_q  <= insert_group;
+      insert_member_q <= insert_member;
+      for (int index = 0; index < NumLists; index++) begin
+        insert_after_q[index] <= insert_tid >= pointers[index][insert_group];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       populated <= '0;
@@ -91,14 +121,14 @@ module oc_alloc_drr
       above <= '0;
       below <= '0;
       granted <= '0;
-    end else if (insert) begin
+    end else if (insert_q) begin
       for (int index = 0; index < NumLists; index++) begin
-        if (insert_member[index]) begin
-          populated[index][insert_group] <= 1'b1;
-          if (insert_tid >= pointers[index][insert_group]) begin
-            above[index][insert_group] <= 1'b1;
+        if (insert_member_q[index]) begin
+          populated[index][insert_group_q] <= 1'b1;
+          if (insert_after_q[index]) begin
+            above[index][insert_group_q] <= 1'b1;
           end else begin
-            below[index][insert_group] <= 1'b1;
+            below[index][insert_group_q] <= 1'b1;
           end
         end
       end
@@ -115,15 +145,15 @@ module oc_alloc_drr
   end
 
   always_ff @(posedge clk) begin
-    if (insert) begin
+    if (insert_q) begin
       for (int index = 0; index < NumLists; index++) begin
-        if (insert_member[index]) begin
-          if (insert_tid >= pointers[index][insert_group] || !above[index][insert_group]) begin
-            cursors[index][insert_group] <= insert_tid;
+        if (insert_member_q[index]) begin
+          if (insert_after_q[index] || !above[index][insert_group_q]) begin
+            cursors[index][insert_group_q] <= insert_tid_q;
           end
-          if (!populated[index][insert_group] || (insert_tid < pointers[index][insert_group]
-                                                && !below[index][insert_group])) begin
-            preds[index][insert_group] <= insert_tid;
+          if (!populated[index][insert_group_q]
+              || (!insert_after_q[index] && !below[index][insert_group_q])) begin
+            preds[index][insert_group_q] <= insert_tid_q;
           end
         end
       end
@@ -163,13 +193,13 @@ module oc_alloc_drr
     cursor         = cursors[ListAll][group];
     pred           = preds[ListAll][group];
     list_populated = populated[ListAll];
-    list_inserted  = insert_member[ListAll];
+    list_inserted  = insert_member_q[ListAll];
     for (int index = 0; index < NumLists; index++) begin
       if (list == list_e'(index)) begin
         cursor         = cursors[index][group];
         pred           = preds[index][group];
         list_populated = populated[index];
-        list_inserted  = insert_member[index];
+        list_inserted  = insert_member_q[index];
       end
     end
   end
@@ -182,8 +212,8 @@ module oc_alloc_drr
       nonempty <= 1'b0;
     end else if (begin_plan) begin
       nonempty <= 1'b0;
-    end else if (insert) begin
-      nonempty <= list_populated[group] || (insert_group == group && list_inserted);
+    end else if (insert_q) begin
+      nonempty <= list_populated[group] || (insert_group_q == group && list_inserted);
     end else if (step) begin
       nonempty <= !step_empty;
     end else begin

@@ -166,24 +166,25 @@ the FIFO has room for it and for everything in the pipeline.
 6.4 oc_alloc
 ------------
 
-The scan reads the old demand entry and writes the new one in alternate
-cycles of the one-port table, which gives two cycles per tid. Each tid is
-inserted at the head of its group's lists, and the 32 closures write all three
-lists at once. The CRA pass walks the table in ascending tid order and builds
-each next request from the placer's response in the same cycle. Burst targets
-come from a 256-entry constant table, so no divide is needed. A terminal whose
-classes are all blocked writes back its remaining CRA bursts, and the same
-count goes to UNPLACED_CRA in one counter event, so demand that cannot be
-placed adds no cycles to the pass.
+The scan reads the old demand entry and writes the new one in alternate cycles
+of the one-port table, which gives two cycles per tid. Each tid is inserted at
+the head of its group's lists, and the 32 closures write all three lists at
+once. An insert is compared with the group's pointers in its own cycle and
+updates the cursors in the next. The CRA pass walks the table in ascending tid
+order and builds each next request from the placer's response in the same
+cycle. Burst targets come from a 256-entry constant table, so no divide is
+needed. A terminal whose classes are all blocked writes back its remaining CRA
+bursts, and the same count goes to UNPLACED_CRA in one counter event, so
+demand that cannot be placed adds no cycles to the pass.
 
 The other passes fetch one list member ahead of the visit in flight. Whether
 the selected group's list is empty, whether the group is below its limit and
 its cap, and its deficit and weight are registered from the group and list of
 the cycle before, which keeps the group multiplexers off the paths into the
-table ports. A guarantee pass decides whether to serve a group from unregistered
-copies of the first two and serves it in the next cycle. A weighted pass waits
-one cycle after it picks a group before it raises the deficit, so serving a
-group costs seven cycles beside its searches.
+table ports. A guarantee pass decides whether to serve a group from
+unregistered copies of the first two and serves it in the next cycle. A
+weighted pass waits one cycle after it picks a group before it raises the
+deficit, so serving a group costs seven cycles beside its searches.
 
 6.5 oc_place
 ------------
@@ -199,11 +200,12 @@ Stage 1 reduces the timeline row over ``2^k`` units and masks it with the
 class free-slot vector and the target. Stage 2 finds the lowest candidate in
 each group of 32 slots and selects that group's occupancy column. Stage 3
 picks the first group, wrapping once, and the lowest free carrier, and stage 4
-presents the response and writes the occupancy, the timeline and the plan
-entry. Occupancy is kept in flops (320 columns of 64 carriers) with a written
-vector, so nothing is cleared word by word at plan start. A one-entry pending
-write forwards the row being placed to a following request for the same
-terminal.
+presents the response and writes the occupancy and the plan entry. The
+timeline marks of a placed burst are built in the next cycle from registered
+bounds, and a one-entry pending write then holds the row until the port is
+free. A following request for the same terminal takes the row from either of
+them. Occupancy is kept in flops (320 columns of 64 carriers) with a written
+vector, so nothing is cleared word by word at plan start.
 
 6.6 oc_seq and oc_out
 ---------------------

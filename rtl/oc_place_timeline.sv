@@ -15,10 +15,10 @@ module oc_place_timeline
     // Plan start
     input logic clear,
 
-    // Request accept
-    input logic               accept,
-    input logic [RowIdxW-1:0] accept_row,
-    input logic               accept_row_new,
+    // Stage 0: registered request reads its row
+    input logic               stage0,
+    input logic [RowIdxW-1:0] read_row,
+    input logic               read_row_new,
 
     // Stage 1: row as the search sees it
     input  logic             stage1,
@@ -42,16 +42,18 @@ module oc_place_timeline
   logic [RowIdxW-1:0] ram_addr;
   logic [  Units-1:0] ram_rdata;
 
+  logic               mark;
+  logic [RowIdxW-1:0] mark_row;
   logic               pending;
   logic [RowIdxW-1:0] pending_row;
   logic [  Units-1:0] pending_data;
 
   // A read for a new request wins the port. The pending write then goes in
-  // the next cycle, which never holds an accept.
-  assign read     = accept & ~accept_row_new;
+  // the next cycle, which is stage 1 and never holds a read.
+  assign read     = stage0 & ~read_row_new;
   assign ram_we   = pending & ~read;
   assign ram_en   = read | pending;
-  assign ram_addr = read ? accept_row : pending_row;
+  assign ram_addr = read ? read_row : pending_row;
 
   oc_ram_1rw #(
       .Depth(Rows),
@@ -68,13 +70,14 @@ module oc_place_timeline
   // ---------------------------------------------------------------------------
   // Row source
   // ---------------------------------------------------------------------------
-  // A request for the row being placed in stage 4, or still waiting in the
-  // pending write, takes the row from pending_data instead of the RAM.
+  // A request for the row in the mark stage or still waiting in the pending
+  // write takes the row from pending_data instead of the RAM. Either way
+  // pending_data holds it by stage 1.
   logic forward_q;
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      forward_q <= (place & (place_row == accept_row)) | (pending & (pending_row == accept_row));
+    if (stage0) begin
+      forward_q <= (mark & (mark_row == read_row)) | (pending & (pending_row == read_row));
     end
   end
 
@@ -99,16 +102,38 @@ module oc_place_timeline
   // ---------------------------------------------------------------------------
   // Burst and guard marks
   // ---------------------------------------------------------------------------
-  logic [  UnitW:0] guard_after;
-  logic [Units-1:0] marks;
+  // The marks are made one cycle after the placement (the mark stage), from
+  // registered values, to keep the wide compare off the placement path. The
+  // next request reads its row no sooner than that cycle and forwards from
+  // the mark stage, and row_q still holds the placed row then.
+  unit_t             mark_start;
+  logic  [  UnitW:0] guard_after;
+  logic  [Units-1:0] marks;
+  logic  [Units-1:0] mark_data;
 
-  assign guard_after = {1'b0, place_start} + ((UnitW + 1)'(1) << place_class);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark <= 1'b0;
+    end else begin
+      mark <= place & ~clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (place) begin
+      mark_row <= place_row;
+      mark_start <= place_start;
+      guard_after <= {1'b0, place_start} + ((UnitW + 1)'(1) << place_class);
+    end
+  end
 
   always_comb begin
     for (int unsigned u = 0; u < Units; u++) begin
-      marks[u] = ((UnitW + 1)'(u + 1) >= {1'b0, place_start}) & ((UnitW + 1)'(u) <= guard_after);
+      marks[u] = ((UnitW + 1)'(u + 1) >= {1'b0, mark_start}) & ((UnitW + 1)'(u) <= guard_after);
     end
   end
+
+  assign mark_data = row_q | marks;
 
   // ---------------------------------------------------------------------------
   // Pending write
@@ -118,7 +143,7 @@ module oc_place_timeline
       pending <= 1'b0;
     end else if (clear) begin
       pending <= 1'b0;
-    end else if (place) begin
+    end else if (mark) begin
       pending <= 1'b1;
     end else if (ram_we) begin
       pending <= 1'b0;
@@ -126,9 +151,9 @@ module oc_place_timeline
   end
 
   always_ff @(posedge clk) begin
-    if (place) begin
-      pending_row  <= place_row;
-      pending_data <= row_q | marks;
+    if (mark) begin
+      pending_row  <= mark_row;
+      pending_data <= mark_data;
     end
   end
 

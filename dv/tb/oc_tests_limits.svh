@@ -17,6 +17,9 @@ class oc_test_worst_plan extends oc_test_demand;
   // of 10 allow under the 4,096-slot limit
   int unsigned per_class[NumClasses] = '{2, 6, 8, 45, 2, 1};
 
+  // Load of the plan, chosen by +LOAD
+  string       load = "flood";
+
   function new(oc_env env);
     super.new(env);
   endfunction
@@ -83,6 +86,59 @@ class oc_test_worst_plan extends oc_test_demand;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Loads
+  // ---------------------------------------------------------------------------
+  task flood_load();
+    env.write_reg(RegEsn0Init, esn0_word(2047));
+    env.write_reg(RegFcaMax, 255);
+    stage_small_payloads();
+    stage_carriers(per_class);
+    stage_groups();
+    env.oc_commit(cfg.first_sf);
+    env.collect_responses();
+
+    for (int unsigned tid = 0; tid < cfg.terminals; tid++)
+      env.oc_logon(tid, group_of(tid), cra_kbps(tid), 16'hFFFF, class_min_of(tid));
+    env.collect_responses();
+
+    // Workers ask for 12 RBDC and 12 VBDC bursts of 400 bytes and FCA, more
+    // than the guard lets a class-3 or class-4 terminal hold. Every flood
+    // terminal asks for RBDC and VBDC too.
+    for (int unsigned tid = 0; tid < cfg.terminals; tid++) begin
+      send_rbdc(tid, worker(tid) ? 1875 : 1000);
+      send_vbdc(tid, worker(tid) ? 4800 : 1000);
+    end
+    env.ingest.stop();
+  endtask
+
+  // Every terminal prefers class 0 and asks for 255 CRA bursts of one
+  // 100-byte MODCOD, which class 0 meets after the margin. The CRA pass
+  // fills all 4,090 slots, and every terminal fails once in each class,
+  // most of them on a class with no free slot. Each is then in the RBDC and
+  // VBDC lists of its group, whose guarantee no group reaches, so both
+  // guarantee passes visit and unlink every member.
+  task every_class_load();
+    per_class = '{11, 2, 2, 1, 2, 1};
+    env.write_reg(RegEsn0Init, esn0_word(64));
+    env.oc_stage_modcod(0, 0, 100);
+    stage_carriers(per_class);
+    for (int unsigned g = 0; g < NumGroups; g++) env.oc_stage_group(g, NumSlots, NumSlots, 1);
+    env.oc_commit(cfg.first_sf);
+    env.collect_responses();
+
+    for (int unsigned tid = 0; tid < cfg.terminals; tid++)
+      env.oc_logon(tid, tid % NumGroups, 10_000, 4096, 0);
+    env.collect_responses();
+
+    // 11 RBDC bursts and a backlog of 100 bursts each
+    for (int unsigned tid = 0; tid < cfg.terminals; tid++) begin
+      send_rbdc(tid, 400);
+      send_vbdc(tid, 10_000);
+    end
+    env.ingest.stop();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Figures of the load
   // ---------------------------------------------------------------------------
   // Burst requests and preferred classes from the model's scan, and the
@@ -128,35 +184,25 @@ class oc_test_worst_plan extends oc_test_demand;
     longint unsigned    begin_cycle;
     bit                 product_deadline = $test$plusargs("PRODUCT_DEADLINE");
 
-    foreach (per_class[k]) slots += per_class[k] * (NumUnits >> k);
+    void'($value$plusargs("LOAD=%s", load));
     bring_up();
-    env.write_reg(RegEsn0Init, esn0_word(2047));
     env.write_reg(RegRbdcTimeout, 255);
-    env.write_reg(RegFcaMax, 255);
 
     // Raised so that a plan over the target still completes and its length
     // is measured, instead of being cut to its CRA-only form. With
     // +PRODUCT_DEADLINE the reset value stays and the abort is checked.
     if (!product_deadline) env.write_reg(RegDeadline, 24'hFF_FFFF);
 
-    stage_small_payloads();
-    stage_carriers(per_class);
-    stage_groups();
-    env.oc_commit(cfg.first_sf);
-    env.collect_responses();
-
-    for (int unsigned tid = 0; tid < cfg.terminals; tid++)
-      env.oc_logon(tid, group_of(tid), cra_kbps(tid), 16'hFFFF, class_min_of(tid));
-    env.collect_responses();
-
-    // Workers ask for 12 RBDC and 12 VBDC bursts of 400 bytes and FCA, more
-    // than the guard lets a class-3 or class-4 terminal hold. Every flood
-    // terminal asks for RBDC and VBDC too.
-    for (int unsigned tid = 0; tid < cfg.terminals; tid++) begin
-      send_rbdc(tid, worker(tid) ? 1875 : 1000);
-      send_vbdc(tid, worker(tid) ? 4800 : 1000);
-    end
-    env.ingest.stop();
+    case (load)
+      "flood":       flood_load();
+      "every_class": every_class_load();
+      default: begin
+        tb_error("worst", $sformatf("no load named %s", load));
+        return;
+      end
+    endcase
+    foreach (per_class[k]) slots += per_class[k] * (NumUnits >> k);
+    $display("worst plan figure: load %s", load);
 
     // The first sync starts the only plan. Hub time then stops, so no later
     // plan starts and no hub deadline applies.

@@ -171,6 +171,20 @@ class oc_test_worst_plan extends oc_test_demand;
     $display("worst plan figure: records/slots by class and terminals preferring it:%s", text);
   endfunction
 
+  // The load must fill every slot and leave every terminal with all six
+  // classes usable and blocked, or it no longer measures what it claims
+  function void check_every_class(oc_plan_txn plan, int unsigned slots);
+    int unsigned off_load = 0;
+    foreach (env.model.demand[tid]) begin
+      oc_ref_demand d = env.model.demand[tid];
+      if (!d.present || d.pref_class != 0 || d.usable != '1 || d.blocked != '1) off_load++;
+    end
+    if (plan.records != slots || off_load != 0)
+      tb_error("worst", $sformatf(
+               "every_class load: %0d records on %0d slots, %0d terminals not blocked in all classes",
+               plan.records, slots, off_load));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -244,6 +258,7 @@ class oc_test_worst_plan extends oc_test_demand;
                category_count(plan, -1, CatCra), category_count(plan, -1, CatRbdc),
                category_count(plan, -1, CatVbdc), category_count(plan, -1, CatFca));
       report_load(plan);
+      if (load == "every_class") check_every_class(plan, slots);
       if (plan.cra_only) tb_error("worst", $sformatf("plan %06h finished CRA-only", target));
     end
     if (value > CycleTarget)

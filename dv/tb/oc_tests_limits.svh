@@ -13,6 +13,9 @@ class oc_test_worst_plan extends oc_test_demand;
   // With payloads of 657 bytes or less it asks for the most bursts, 255.
   localparam int unsigned FloodKbps   = 65_535;
 
+  // Largest guarantee and cap that STAGE_GROUP takes
+  localparam int unsigned GroupLimit  = 4096;
+
   // 64 carriers holding 4,090 slots, the most that slot counts in multiples
   // of 10 allow under the 4,096-slot limit
   int unsigned per_class[NumClasses] = '{2, 6, 8, 45, 2, 1};
@@ -122,7 +125,7 @@ class oc_test_worst_plan extends oc_test_demand;
     env.write_reg(RegEsn0Init, esn0_word(64));
     env.oc_stage_modcod(0, 0, 100);
     stage_carriers(per_class);
-    for (int unsigned g = 0; g < NumGroups; g++) env.oc_stage_group(g, NumSlots, NumSlots, 1);
+    for (int unsigned g = 0; g < NumGroups; g++) env.oc_stage_group(g, GroupLimit, GroupLimit, 1);
     env.oc_commit(cfg.first_sf);
     env.collect_responses();
 

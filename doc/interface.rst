@@ -614,16 +614,23 @@ a free buffer, so output backpressure can delay planning until targets are
 skipped as late. Before the first beat of a plan, when ``current_sf`` is at or
 after the plan's target, the plan is dropped on both streams, counted in
 PLANS_DROPPED with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. The
-next scan may already have settled those grants, so the terminals lose them,
-and Clipping applies to the live backlog, which still holds bytes granted by a
-plan not yet settled. When VBDC_LIMIT is lowered below such a backlog,
-settlement stops at zero, and the bytes it could not take (the shortfall) are
-counted both as granted and as clipped. VBDC conservation therefore reads:
-bytes in + shortfall = VBDC_GRANTED + VBDC_DROPPED + VBDC_DISCARDED +
-VBDC_CLIPPED + the backlog, modulo 2^32, counted at a plan start when no plan
-is waiting for emission. The shortfall covers the settlements that have
-already stopped at zero and also the granted bytes of plans not yet settled
-that a clip has already taken from the backlog.
+next scan may already have settled those grants, so the terminals lose them.
+
+Clipping applies to the live backlog, which still holds bytes granted by an
+emitted plan that no scan has settled yet. When VBDC_LIMIT is lowered below
+such a backlog, settlement stops at zero, and the bytes that it cannot take
+are counted both as granted and as clipped. VBDC conservation reads as below,
+modulo 2^32, whenever no plan is waiting for emission.
+
+.. code-block:: text
+
+    bytes in + shortfall = VBDC_GRANTED + VBDC_DROPPED + VBDC_DISCARDED
+                           + VBDC_CLIPPED + net backlog
+
+For each terminal, let U be the bytes granted to it by plans already emitted
+or dropped and not yet settled, and B its live backlog. The net backlog is the
+sum of max(0, B - U) over the terminals. The shortfall is the sum of the bytes
+that settlements found missing so far plus the sum of max(0, U - B).
 
 10.4 Stream Rates
 -----------------

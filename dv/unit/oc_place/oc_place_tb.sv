@@ -624,6 +624,30 @@ module oc_place_tb;
     end
   endtask
 
+  // Earliest fit inside a search group
+  // One class-0 carrier is filled by other terminals except at the given
+  // units, then a new terminal asks for unit 10 of the first group.
+  task automatic case_target_in_group(int open_units[$], int expected);
+    int probe;
+
+    single_carrier(0);
+    start_plan();
+    mode = ModeStream;
+    for (int unit = 0; unit < Units; unit++) begin
+      if (unit inside {open_units}) continue;
+      seed_of[1000+unit] = 0;
+      send(make_request(1000 + unit, 0, unit));
+    end
+    drain();
+    probe = 999;
+    seed_of[probe] = 0;
+    mode = ModeDependent;
+    send(make_request(probe, 0, 10));
+    after_send();
+    expect_start(expected, expected == Units - 1);
+    drain();
+  endtask
+
   // Reset with requests in flight and a request waiting as reset ends
   task automatic case_reset();
     burst_req_t request;
@@ -704,6 +728,10 @@ module oc_place_tb;
     case_last_unit();
     case_full_class();
     for (int k = 0; k < Classes; k++) case_guard(k);
+    case_target_in_group('{4}, 4);
+    case_target_in_group('{4, 20}, 20);
+    case_target_in_group('{4, 40}, 40);
+    case_target_in_group('{4, 10}, 10);
 
     // Random plans
     for (int p = 0; p < RandomPlans; p++) begin

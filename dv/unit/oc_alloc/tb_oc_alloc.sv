@@ -271,6 +271,23 @@ module tb_oc_alloc
   burst_rsp_t  place_rsp;
   int unsigned next_row;
 
+  // Requests and placements per terminal and category
+  int unsigned tid_requests    [ Terminals] [         4];
+  int unsigned tid_placed      [ Terminals] [         4];
+  int unsigned tid_bytes       [ Terminals];
+  int unsigned class_requests  [NumClasses];
+  int unsigned weighted_groups [         $];
+
+  function automatic void clear_counts();
+    foreach (tid_requests[tid, category]) begin
+      tid_requests[tid][category] = 0;
+      tid_placed[tid][category]   = 0;
+    end
+    foreach (tid_bytes[tid]) tid_bytes[tid] = 0;
+    foreach (class_requests[k]) class_requests[k] = 0;
+    weighted_groups.delete();
+  endfunction
+
   function automatic burst_rsp_t decide(burst_req_t req);
     burst_rsp_t  rsp;
     int unsigned span;
@@ -358,6 +375,17 @@ module tb_oc_alloc
         check_request(burst.req);
         place_rsp = decide(burst.req);
         if (!place_rsp.fit) handbacks++;
+        tid_requests[AddrW'(burst.req.tid)][burst.req.category]++;
+        class_requests[burst.req.burst_class]++;
+        if (place_rsp.fit) begin
+          tid_placed[AddrW'(burst.req.tid)][burst.req.category]++;
+          if (burst.req.category == CatVbdc) begin
+            tid_bytes[AddrW'(burst.req.tid)] += int'(burst.req.vbdc_bytes);
+          end
+          if (u_dut.pass == PassRbdcWeighted) begin
+            weighted_groups.push_back(int'(demand.records[AddrW'(burst.req.tid)].group));
+          end
+        end
         if (burst.req.seed_unit0) seeded_requests++;
         if (burst.req.category != CatCra) pass_requests++;
         if (burst_requests == 0) begin
@@ -971,6 +999,169 @@ module tb_oc_alloc
   endtask
 
   // ---------------------------------------------------------------------------
+  // Short lists
+  // ---------------------------------------------------------------------------
+  // Lists of one and two members, where the member fetched ahead of a visit
+  // is the next one round the list. Each terminal must get exactly its
+  // demand, which a stale entry fetched before a writeback would exceed.
+  task automatic case_short_lists(sf_t target, int unsigned latency);
+    int unsigned errors_before = errors;
+    string       name = $sformatf("short lists, placer latency %0d", latency);
+    knobs = SteadyKnobs;
+    knobs.place_latency_min = latency;
+    knobs.place_latency_max = latency;
+    reset_unit(2);
+    one_class_tables(1, 2000);
+    plan_tabs.fca_max = 2;
+    foreach (plan_tabs.weight[g]) begin
+      plan_tabs.weight[g]    = 1;
+      plan_tabs.guarantee[g] = 10;
+      plan_tabs.cap[g]       = 100;
+    end
+    plan_tabs.guarantee[7] = 0;
+    plan_tabs.weight[9]    = 2;
+    plan_tabs.guarantee[9] = 0;
+    demand.clear();
+    demand.set(205, 3, 1, 0, 2, 0);
+    demand.set(40, 4, 1, 0, 2, 0);
+    demand.set(90, 4, 1, 0, 3, 0);
+    demand.set(150, 7, 1, 0, 3, 0);
+    demand.set(60, 8, 1, 0, 0, 2500);
+    demand.set(70, 9, 1, 0, 2, 0);
+    demand.set(71, 9, 1, 0, 1, 0);
+    new_timelines();
+    clear_counts();
+    run_plan(name, target);
+    expect_true(!done_cra_only, {name, ": plan not complete"});
+    foreach (demand.records[tid]) begin
+      if (!demand.records[tid].present) continue;
+      expect_true(tid_placed[tid][CatRbdc] == int'(demand.records[tid].n_rbdc), $sformatf(
+                  "%s: tid %0d placed %0d RBDC bursts, expected %0d",
+                  name,
+                  tid,
+                  tid_placed[tid][CatRbdc],
+                  demand.records[tid].n_rbdc
+                  ));
+      expect_true(tid_requests[tid][CatRbdc] == tid_placed[tid][CatRbdc], $sformatf(
+                  "%s: tid %0d made %0d RBDC requests", name, tid, tid_requests[tid][CatRbdc]));
+      expect_true(
+          tid_placed[tid][CatFca] == 2, $sformatf(
+          "%s: tid %0d placed %0d FCA bursts, expected 2", name, tid, tid_placed[tid][CatFca]));
+    end
+    expect_true(tid_bytes[60] == 2500, $sformatf(
+                "%s: tid 60 granted %0d VBDC bytes, expected 2500", name, tid_bytes[60]));
+    expect_true(
+        model.totals[3] == 4 && model.totals[4] == 9 && model.totals[7] == 5
+                && model.totals[9] == 7,
+        $sformatf(
+        "%s: group totals %0d %0d %0d %0d, expected 4 9 5 7",
+        name,
+        model.totals[3],
+        model.totals[4],
+        model.totals[7],
+        model.totals[9]
+        ));
+    finish_case(name, errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Group state after a response
+  // ---------------------------------------------------------------------------
+  // Each group is one placement short of a limit when its pass begins, so a
+  // visit decided from the state before the response would place one more.
+  //   group 0  cap 6, guarantee 10, CRA 5
+  //   group 1  cap 6, weight 2, CRA 5
+  //   group 2  guarantee 3, weight 0, CRA 2
+  //   groups 3 and 4  weight 1, so the weighted pass alternates them
+  //   group 6  guarantee only, on a class-4 carrier then a class-5 one
+  task automatic case_group_state(sf_t target, int unsigned latency);
+    int unsigned errors_before = errors;
+    string       name = $sformatf("group state, placer latency %0d", latency);
+    int unsigned previous;
+    int unsigned alternations;
+    knobs = SteadyKnobs;
+    knobs.place_latency_min = latency;
+    knobs.place_latency_max = latency;
+    reset_unit(2);
+    plan_tabs.clear();
+    for (int c = 0; c < 10; c++) begin
+      plan_tabs.enable[c]        = 1'b1;
+      plan_tabs.carrier_class[c] = 3'd3;
+    end
+    plan_tabs.enable[10]        = 1'b1;
+    plan_tabs.carrier_class[10] = 3'd4;
+    plan_tabs.enable[11]        = 1'b1;
+    plan_tabs.carrier_class[11] = 3'd5;
+    plan_tabs.random_payloads();
+    plan_tabs.fca_max      = 1;
+    plan_tabs.weight[0]    = 3;
+    plan_tabs.guarantee[0] = 10;
+    plan_tabs.cap[0]       = 6;
+    plan_tabs.weight[1]    = 2;
+    plan_tabs.cap[1]       = 6;
+    plan_tabs.guarantee[2] = 3;
+    plan_tabs.cap[2]       = 100;
+    plan_tabs.weight[3]    = 1;
+    plan_tabs.cap[3]       = 100;
+    plan_tabs.weight[4]    = 1;
+    plan_tabs.cap[4]       = 100;
+    plan_tabs.guarantee[6] = 100;
+    plan_tabs.cap[6]       = 200;
+    demand.clear();
+    for (int unsigned index = 0; index < 5; index++) begin
+      demand.set(index, 0, 3, 1, 4, 0);
+      demand.set(10 + index, 1, 3, 1, 4, 0);
+    end
+    demand.set(20, 2, 3, 1, 4, 0);
+    demand.set(21, 2, 3, 1, 4, 0);
+    for (int unsigned index = 0; index < 10; index++) begin
+      demand.set(30 + index, 3, 3, 0, 10, 0);
+      demand.set(50 + index, 4, 3, 0, 10, 0);
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      demand.set(70 + index, 6, 4, 0, 5, 0);
+      demand.records[70+index].usable[5] = 1'b1;
+    end
+    new_timelines();
+    clear_counts();
+    run_plan(name, target);
+    expect_true(!done_cra_only, {name, ": plan not complete"});
+    expect_true(
+        model.totals[0] == 6 && model.totals[1] == 6 && model.totals[2] == 3
+                && model.totals[3] == 100 && model.totals[4] == 100 && model.totals[6] == 30,
+        $sformatf(
+        "%s: group totals %0d %0d %0d %0d %0d %0d, expected 6 6 3 100 100 30",
+        name,
+        model.totals[0],
+        model.totals[1],
+        model.totals[2],
+        model.totals[3],
+        model.totals[4],
+        model.totals[6]
+        ));
+    expect_true(class_requests[4] == 20 && class_requests[5] == 10, $sformatf(
+                "%s: %0d class-4 and %0d class-5 searches, expected 20 and 10",
+                name,
+                class_requests[4],
+                class_requests[5]
+                ));
+    previous     = NumGroups;
+    alternations = 0;
+    foreach (weighted_groups[index]) begin
+      if (!(weighted_groups[index] inside {3, 4})) continue;
+      if (weighted_groups[index] == previous) begin
+        fail($sformatf("%s: group %0d placed twice in a row in the weighted pass", name, previous));
+      end else begin
+        alternations++;
+      end
+      previous = weighted_groups[index];
+    end
+    expect_true(alternations == 200, $sformatf(
+                "%s: %0d alternating weighted placements, expected 200", name, alternations));
+    finish_case(name, errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // VBDC grants and settlement
   // ---------------------------------------------------------------------------
   int unsigned settled_requests;
@@ -1173,6 +1364,10 @@ module tb_oc_alloc
       case_deficits(24'd250);
       case_vbdc(24'd260);
       case_deficit_limit(24'd1000);
+      for (int unsigned latency = 1; latency <= 5; latency += 2) begin
+        case_short_lists(24'd1100 + sf_t'(latency), latency);
+        case_group_state(24'd1200 + sf_t'(latency), latency);
+      end
 
       // Random plans
       target = 24'd300;

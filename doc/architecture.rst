@@ -200,14 +200,31 @@ needed. A terminal whose classes are all blocked writes back its remaining CRA
 bursts, and the same count goes to UNPLACED_CRA in one counter event, so
 demand that cannot be placed adds no cycles to the pass.
 
-The other passes fetch one list member ahead of the visit in flight. Whether
-the selected group's list is empty, whether the group is below its limit and
-its cap, and its deficit and weight are registered from the group and list of
-the cycle before, which keeps the group multiplexers off the paths into the
-table ports. A guarantee pass decides whether to serve a group from
-unregistered copies of the first two and serves it in the next cycle. A
-weighted pass waits one cycle after it picks a group before it raises the
-deficit, so serving a group costs seven cycles beside its searches.
+The other passes fetch one list member ahead of the visit in flight. The
+member fetched is the successor of that visit, read while its search runs.
+No fetch is made while the visit in flight is its own successor (a list of
+one) or while a writeback is written, so a member is never read between its
+load and its writeback. A member that follows a writeback is read in a later
+cycle, when both the table and the cursor hold the written values. When a
+list is down to two members, the unlink of one rewrites the pointer of the
+other, and that pointer is forwarded into the member fetched ahead.
+
+A visit that searches ends in the cycle of its last response. Its writeback
+follows in the next cycle, and the next visit can be loaded and its first
+request issued in that same cycle. That decision already counts the
+response. The group's total and its comparisons with the guarantee limit and
+the cap are registered in the response cycle with the placement included,
+and so are the class full flags. The writeback's own empty flag stands in for
+the list state until that state is registered one cycle later. In a weighted
+pass, a writeback that consumes a deficit unit is checked against a deficit
+above one instead of above zero. Whether the selected group's list is empty,
+whether the group is below its limit and its cap, and its deficit and weight
+are registered from the group and list of the cycle before, which keeps the
+group multiplexers off the paths into the table ports. A guarantee pass
+decides whether to serve a group from unregistered copies of the first two
+and serves it in the next cycle. A weighted pass waits one cycle after it
+picks a group before it raises the deficit, so serving a group costs seven
+cycles beside its searches.
 
 6.5 oc_place
 ------------
@@ -220,10 +237,19 @@ runs from the allocator into the timeline macros. A search takes five cycles
 from acceptance to response, whether it places or fails, and the next request
 is accepted in the response cycle, which gives one search every five cycles.
 Stage 1 reduces the timeline row over ``2^k`` units and masks it with the
-class free-slot vector and the target. Stage 2 finds the lowest candidate in
-each group of 32 slots and selects that group's occupancy column. Stage 3
-picks the first group, wrapping once, and the lowest free carrier, and stage 4
-presents the response and writes the occupancy and the plan entry. The
+class free-slot vector, which gives every start at which the burst fits, and
+registers that vector twice, once as it is and once limited to the starts at
+or after the target. Stage 2 picks one candidate in each group of 32 slots,
+the lowest at or after the target if the group has one and otherwise its
+lowest fit, and selects that candidate's occupancy column. Stage 3 takes the
+first group with a fit at or after the target and, only when no group has
+one, the first group with any fit. A group's pick falls back below the target
+only when the group has no fit after it, and that pick is used only when no
+group has one, so the result is the earliest fit of the Interface Datasheet
+also when the target lies inside a group. With class 0 and target unit 10,
+fits at units 4 and 20 give 20, and a fit at unit 4 alone gives 4. Stage 3
+also picks the lowest free carrier, and stage 4 presents the response and
+writes the occupancy and the plan entry. The
 timeline marks of a placed burst are built in the next cycle from registered
 bounds, and a one-entry pending write then holds the row until the port is
 free. A following request for the same terminal takes the row from either of
@@ -271,8 +297,11 @@ carriers can hold, because every carrier holds a multiple of ten slots.
 ================================= ======= =====================================================
 Step                              Cycles  Derivation
 ================================= ======= =====================================================
-Drain and bank swap               400     At most 16 queued commands are drained, the slowest a
-                                          MODCOD stage of 22 cycles, before the swap.
+Drain and bank swap               4,500   At most 16 queued commands are drained, the slowest a
+                                          MODCOD stage of 22 cycles, before the swap. A plan
+                                          started during the store sweep after reset also waits
+                                          for its Terminals / 2 = 4,096 cycles, because a queued
+                                          LOGON cannot run before the sweep ends.
 Slot bases                        0       The 64 carriers take one cycle each while the scan
                                           runs.
 Scan and list closures            16,500  Each tid takes two cycles of the demand table, plus the
@@ -286,17 +315,23 @@ Searches that fail                245,800 A failed search blocks its class for t
                                           at most 6 x 8,192 fail, at five cycles each.
 Visits without a search           73,800  A member is unlinked at most once per list, and such a
                                           visit takes three cycles, for 3 x 8,192 visits.
-Weighted rounds of one burst      29,300  Serving a group costs seven cycles beside its
-                                          searches, once per placed burst or emptied list.
+Weighted rounds of one burst      29,302  Serving a group costs seven cycles beside its
+                                          searches, once per placed burst or emptied list, for
+                                          7 x (4,090 + 3 x 32) cycles.
 Group and pass changes            400     Each guarantee pass takes four cycles per group, and
                                           every pass two cycles to start and end.
-Total                             403,100
+Total                             407,202
 ================================= ======= =====================================================
 
 The load that comes nearest to the bound gives every terminal all six classes
-and more CRA bursts than it can place, so every terminal fails once in each
-class in the CRA pass. Its passes then only unlink members whose classes are
-all blocked, and by the same costs that load takes about 333,000 cycles.
+and more CRA bursts than the slots can hold. The CRA pass searches a class
+even when it has no free slot left, and such a search fails and blocks the
+class, so every terminal fails exactly once in each class. That load makes
+6 x 8,192 failed searches beside the 4,090 that place. Both guarantee passes
+then visit and unlink every member of the RBDC and VBDC lists without a
+search, and the weighted passes find every class full. By the costs above it
+takes about 332,700 cycles. The every_class load of the top-level test
+worst_plan, at full size on 4,090 slots, measured 331,947 cycles.
 
 At 400 MHz a cycle is 2.5 ns, and at the slow corner a 32-bit add takes about
 1.1 ns and a 16 x 16 multiply about 1.5 ns. The wide reductions of the search,

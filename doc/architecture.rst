@@ -299,9 +299,9 @@ Step                              Cycles  Derivation
 ================================= ======= =====================================================
 Drain and bank swap               4,500   At most 16 queued commands are drained, the slowest a
                                           MODCOD stage of 22 cycles, before the swap. A plan
-                                          started during the store sweep after reset also waits
-                                          for its Terminals / 2 = 4,096 cycles, because a queued
-                                          LOGON cannot run before the sweep ends.
+                                          started during the store sweep after reset can also
+                                          wait up to the 4,096 cycles of the sweep (Terminals /
+                                          2 rows), because a queued LOGON runs only after it.
 Slot bases                        0       The 64 carriers take one cycle each while the scan
                                           runs.
 Scan and list closures            16,500  Each tid takes two cycles of the demand table, plus the
@@ -315,12 +315,17 @@ Searches that fail                245,800 A failed search blocks its class for t
                                           at most 6 x 8,192 fail, at five cycles each.
 Visits without a search           73,800  A member is unlinked at most once per list, and such a
                                           visit takes three cycles, for 3 x 8,192 visits.
+Writebacks after a search         53,300  A visit of the later passes that searches ends one
+                                          cycle after its last response, in its writeback, and
+                                          the next request follows in that cycle at the
+                                          earliest. At most 4,090 such visits place and
+                                          6 x 8,192 end on a failed search.
 Weighted rounds of one burst      29,302  Serving a group costs seven cycles beside its
                                           searches, once per placed burst or emptied list, for
                                           7 x (4,090 + 3 x 32) cycles.
 Group and pass changes            400     Each guarantee pass takes four cycles per group, and
                                           every pass two cycles to start and end.
-Total                             407,202
+Total                             460,502
 ================================= ======= =====================================================
 
 The load that comes nearest to the bound gives every terminal all six classes

@@ -725,6 +725,72 @@ module tb_oc_mcs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Logon records among reports of one row
+  // ---------------------------------------------------------------------------
+  // Tids 4 to 7 share a row. Fillers on other rows set the distance in cycles
+  // between the two records, from back to back up to past the write history.
+  task automatic send_fillers(int count);
+    for (int n = 0; n < count; n++) send_report(200 + 4 * n, int'($urandom_range(200)));
+  endtask
+
+  // Tid 4 gets a loaded accumulator, a held value below the next reports and
+  // a run in progress, which a lost logon record would leave behind.
+  task automatic load_tid4(int init);
+    set_config(0, 2, 4, init);
+    send_init(4);
+    send_init(5);
+    wait_idle();
+    send_report(4, init - 300);
+    send_report(4, init - 250);
+    send_report(4, init - 200);
+    wait_idle();
+    check(model_held[4] < init - 250 && model_count[4] != 0 && model_loaded[4],
+          "logon forwarding: tid 4 not loaded with a run");
+  endtask
+
+  task automatic test_logon_forwarding();
+    int init;
+    clear_tables();
+    report_gap_pct = 0;
+    for (int gap = 0; gap <= 5; gap++) begin
+      init = 40 + 10 * gap;
+
+      // Report of tid 5, then the logon of tid 4
+      load_tid4(init);
+      send_report(5, int'($urandom_range(200)) - 100);
+      send_fillers(gap);
+      send_init(4);
+      wait_idle();
+      expect_held(4, init, $sformatf("logon %0d cycles after a row partner's report", gap + 1));
+      probe(4);
+      probe(5);
+
+      // First report after that logon sets the accumulator outright
+      send_report(4, init - 60);
+      wait_idle();
+      expect_held(4, init - 60, $sformatf("first report, logon %0d cycles behind", gap + 1));
+      probe(4);
+
+      // Logon of tid 4, then a report of tid 4 and one of tid 5
+      load_tid4(init);
+      send_init(4);
+      send_fillers(gap);
+      send_report(4, init - 70);
+      send_report(5, int'($urandom_range(200)) - 100);
+      wait_idle();
+      expect_held(4, init - 70, $sformatf("report %0d cycles after its own logon", gap + 1));
+      probe(4);
+      probe(5);
+
+      // A run after the logon starts from zero
+      for (int n = 0; n < 3; n++) send_report(4, init + 20);
+      wait_idle();
+      expect_held(4, init - 70, "run of three after logon");
+      probe(4);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Snapshot offered with a report of the same row
   // ---------------------------------------------------------------------------
   // With a shift of 0 and hyst_n of 1 every report sets H, and the ruler reads
@@ -1009,6 +1075,7 @@ module tb_oc_mcs;
       "hysteresis":        test_hysteresis();
       "back_to_back":      test_back_to_back();
       "snap_after_report": test_snap_after_report();
+      "logon_forwarding":  test_logon_forwarding();
       "ceilings":          test_ceilings();
       "fallback":          test_fallback();
       "throughput":        test_throughput();
@@ -1027,6 +1094,7 @@ module tb_oc_mcs;
       "hysteresis",
       "back_to_back",
       "snap_after_report",
+      "logon_forwarding",
       "ceilings",
       "fallback",
       "throughput",

@@ -484,6 +484,50 @@ module oc_out_tb;
     report("plans emitted", plans_emitted);
   endtask
 
+  // Plans without an enabled carrier: a plan header alone and no list at
+  // all, so the buffer must not wait for the list sink, which stays stalled.
+  task automatic test_no_carrier();
+    int unsigned list_before;
+    int unsigned emitted_before;
+    int unsigned release_worst;
+    $display("plans without a carrier");
+    wait_drained();
+    set_sinks(100, 100);
+    list_stall     = 1'b1;
+    list_before    = list_beats;
+    emitted_before = plans_emitted;
+    release_worst  = 0;
+    for (int index = 0; index < 6; index++) begin
+      plan_image   image;
+      int unsigned waited;
+      image = new_plan(next_sf(), (index % 3) == 2, 0);
+      image.class0_carriers(0);
+      image.fill(0, 0);
+      pending.push_back(image);
+      wait_issued();
+      waited = 0;
+      while ((plan.bank_free != '1) && (waited < 1000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (plan.bank_free != '1) begin
+        fail($sformatf("plan %0d without a carrier kept its buffer", index));
+      end
+      if (waited > release_worst) begin
+        release_worst = waited;
+      end
+    end
+    wait_drained(2000);
+    list_stall = 1'b0;
+    report("cycles from ready to release, worst", release_worst);
+    if (list_beats != list_before) begin
+      fail($sformatf("%0d list beats from plans without a carrier", list_beats - list_before));
+    end
+    if (plans_emitted - emitted_before != 6) begin
+      fail($sformatf("%0d of 6 plans without a carrier emitted", plans_emitted - emitted_before));
+    end
+  endtask
+
   task automatic test_drop();
     int unsigned dropped;
     $display("late plans dropped at emission");
@@ -785,6 +829,7 @@ module oc_out_tb;
     test_basic();
     if ((test == "all") || (test == "edges")) begin
       test_edges();
+      test_no_carrier();
       test_drop();
     end
     if ((test == "all") || (test == "throughput")) begin

@@ -9,6 +9,7 @@ dv/checkers/oc_place_checker.sv
 dv/checkers/oc_seq_checker.sv
 dv/checkers/oc_out_checker.sv
 dv/checkers/oc_out_walk_checker.sv
+dv/checkers/oc_ready_checker.sv
 dv/checkers/oc_cover.sv
 dv/checkers/oc_formal_props.sv
 dv/checkers/oc_binds.sv

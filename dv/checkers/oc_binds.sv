@@ -196,6 +196,21 @@ bind oc_top oc_if_checker #(
     })
 );
 
+bind oc_top oc_ready_checker #(
+    .Terminals(Terminals)
+) u_ready_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ingest_tready    (s_ingest_tready),
+    .init_done        (termcmd.init_done),
+    .plan_hold        (plan.hold),
+    .cmd_req_valid    (termcmd.req_valid),
+    .cmd_req_ready    (termcmd.req_ready),
+    .cmd_req_logon    (termcmd.req_logon),
+    .cmd_req_tid      (termcmd.req_tid),
+    .cmd_req_class_min(termcmd.req_class_min)
+);
+
 // -----------------------------------------------------------------------------
 // Unit checkers
 // -----------------------------------------------------------------------------

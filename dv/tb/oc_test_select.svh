@@ -141,6 +141,14 @@ task automatic run_test(oc_env env);
       oc_test_capacity t = new(env);
       test = t;
     end
+    "ingest_ready": begin
+      oc_test_ingest_ready t = new(env);
+      test = t;
+    end
+    "no_carrier": begin
+      oc_test_no_carrier t = new(env);
+      test = t;
+    end
     "early_logon": begin
       oc_test_early_logon t = new(env);
       test = t;

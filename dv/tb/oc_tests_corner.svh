@@ -1034,3 +1034,113 @@ class oc_test_realign_drain extends oc_test_time_jump;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Ingest ready low for one cycle per terminal command in the store
+// -----------------------------------------------------------------------------
+class oc_test_ingest_ready extends oc_test;
+
+  longint unsigned low_cycles;
+  bit              counting;
+  bit              stop_messages;
+
+  function new(oc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    cfg.stall_ppm  = 0;
+    cfg.ingest_gap = 0;
+  endfunction
+
+  task count_low();
+    forever begin
+      @(negedge env.sys.clk);
+      if (counting && env.sys.rst_n && env.ingest.vif.tready !== 1'b1) low_cycles++;
+    end
+  endtask
+
+  // Every kind of message, valid or dropped, back to back. The commands go to
+  // tids 4 to 7, which the messages leave alone, because the model applies a
+  // command when it is pushed and the block some cycles later.
+  task messages();
+    int unsigned n = 0;
+    while (!stop_messages) begin
+      int unsigned tid = urand_range(8, 15);
+      case (n % 6)
+        0: env.send_esn0(tid, int'(urand_range(0, 300)) - 100, urand_range(0, 5));
+        1: env.send_message(oc_ingest_driver::message(MsgVbdc, tid, urand_range(1, 3000)));
+        2: env.send_message(oc_ingest_driver::message(MsgRbdc, tid, urand_range(1, 500)));
+        3: env.send_message(oc_ingest_driver::message(MsgVbdc, cfg.terminals, 100));
+        4: env.send_message(oc_ingest_driver::message(msg_type_e'(4'h7), tid, 0));
+        default: env.send_esn0(tid, 0, 7);
+      endcase
+      n++;
+    end
+  endtask
+
+  // One command with the low cycles it must cause
+  task command(logic [3:0] opcode, int unsigned tid, int unsigned class_min, result_e want);
+    longint unsigned earlier = low_cycles;
+    result_e         code;
+    int unsigned     expected;
+    if (opcode == OpLogon) env.oc_logon(tid, 3, 64, 0, class_min);
+    else if (opcode == OpLogoff) env.oc_logoff(tid);
+    else env.push(opcode, 0, 0);
+    code = env.want_responses[$].code;
+    env.collect_responses();
+    repeat (8) @(posedge env.sys.clk);
+    expected = ((opcode == OpLogon || opcode == OpLogoff) && code != RcRange) ? 1 : 0;
+    if (code != want)
+      tb_error("ready", $sformatf("op %0d tid %0d: model code %s, case meant %s", opcode, tid,
+                                  rc_name(code), rc_name(want)));
+    if (low_cycles - earlier != expected)
+      tb_error("ready", $sformatf("op %0d tid %0d answered %s: ready low %0d cycles, want %0d",
+                                  opcode, tid, rc_name(code), low_cycles - earlier, expected));
+    $display("ready figure: op %0d tid %0d answered %s, ready low %0d cycles", opcode, tid,
+             rc_name(code), low_cycles - earlier);
+  endtask
+
+  virtual task body();
+    longint unsigned earlier;
+
+    // No hub time, so no plan starts and nothing holds the port
+    bring_up();
+    for (int unsigned tid = 8; tid < 12; tid++) env.oc_logon(tid, 1, 64, 200, 0);
+    env.collect_responses();
+    fork
+      count_low();
+    join_none
+    low_cycles    = 0;
+    counting      = 1'b1;
+    stop_messages = 1'b0;
+    fork
+      messages();
+    join_none
+
+    command(OpLogon, 5, 0, RcOk);
+    command(OpLogon, 5, 1, RcTidBusy);
+    command(OpLogoff, 6, 0, RcTidAbsent);
+    command(OpLogoff, 5, 0, RcOk);
+    command(OpLogon, 5, 0, RcTidBusy);
+    command(OpLogoff, 5, 0, RcTidAbsent);
+    command(OpLogon, cfg.terminals, 0, RcRange);
+    command(OpLogon, 7, 6, RcRange);
+    command(OpLogoff, cfg.terminals + 1, 0, RcRange);
+    command(OpNop, 0, 0, RcOk);
+    command(OpLogon, 4, 2, RcOk);
+
+    // Messages and register traffic alone
+    earlier = low_cycles;
+    repeat (2000) @(posedge env.sys.clk);
+    if (low_cycles != earlier)
+      tb_error("ready", $sformatf("ready low %0d cycles with no command", low_cycles - earlier));
+    stop_messages = 1'b1;
+    repeat (20) @(posedge env.sys.clk);
+    counting = 1'b0;
+    $display("ready figure: %0d messages sent, ready low %0d cycles in all", env.messages,
+             low_cycles);
+    env.finish();
+  endtask
+
+endclass

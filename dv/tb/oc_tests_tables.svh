@@ -691,3 +691,64 @@ class oc_test_esn0_rules extends oc_test;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Plans from reset before any carrier is enabled
+// -----------------------------------------------------------------------------
+class oc_test_no_carrier extends oc_test;
+
+  function new(oc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    cfg.stall_ppm = 0;
+  endfunction
+
+  task next_plan(output oc_plan_txn plan);
+    sf_t sf = env.model.next_target;
+    bit  ok;
+    env.check_window_end();
+    @(env.hub.superframe_started);
+    env.wait_window(ok);
+    env.wait_emitted(sf, plan);
+  endtask
+
+  virtual task body();
+    oc_plan_txn  plan;
+    int unsigned list_beats;
+    bit          ok;
+
+    // Tables at their reset values: no carrier enabled
+    bring_up();
+    stage_modcod_ladder();
+    fixed_population(6);
+    list_beats = env.list_sink.beats;
+    env.start_time(cfg.first_sf);
+    env.wait_window(ok);
+
+    // Each buffer is used three times, so neither may stay taken
+    for (int unsigned i = 0; i < 6; i++) begin
+      next_plan(plan);
+      if (plan != null && (plan.enabled != 0 || plan.records != 0))
+        tb_error("no_carrier", $sformatf("plan without carriers: %s", plan.header_string()));
+    end
+    if (env.list_sink.beats != list_beats)
+      tb_error("no_carrier", $sformatf(
+               "%0d list beats from plans without carriers", env.list_sink.beats - list_beats));
+
+    // The first carriers come in at a commit
+    env.oc_stage_carrier(0, 0, 1'b1);
+    env.oc_stage_carrier(1, 2, 1'b1);
+    env.oc_commit(env.model.next_target);
+    env.collect_responses();
+    next_plan(plan);
+    if (plan != null && (plan.enabled != 64'h3 || plan.records == 0))
+      tb_error("no_carrier", $sformatf("first plan with carriers: %s", plan.header_string()));
+    if (env.list_sink.beats == list_beats)
+      tb_error("no_carrier", "no list beat after the first carriers");
+    $display("no-carrier figure: %0d plans done", env.model.plans);
+    env.finish();
+  endtask
+
+endclass

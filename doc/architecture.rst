@@ -146,11 +146,27 @@ from the update stage before it is written. The record and its row partner
 are then registered apart, so the backlog add and the limit and settlement
 compares of the update stage start from a register, and consecutive messages
 for one terminal or for the two terminals of a row need no stall. Logon fields
-and the RBDC rate and stamp sit in two one-port arrays. A scan request enters
-only when no other operation is in flight, which keeps the one-port reads
-apart from ingest writes. Es/N0 reports and snapshots leave through
-eight-entry FIFOs whose space is reserved by credits when an operation is
-accepted. The sweep after reset takes ``Terminals / 2`` cycles.
+and the RBDC rate and stamp sit in two one-port arrays, which a scan reads in
+its issue stage and which a LOGON or an RBDC message writes in the stage after
+update. A scan request is accepted only in a cycle in which no command is
+offered and no command or ingest message is in the issue, fetch, merge or
+update stage. A scan in flight does not block the next scan request, so scan
+requests can be accepted one per cycle, and a read of the scan never meets a
+write in these arrays. During the hold no ingest message is taken and no LOGON or
+LOGOFF reaches the store after the drain, so the scan runs at the allocator's
+two cycles per tid and a full-size hold lasts about 16,500 cycles. Es/N0
+reports and snapshots leave through eight-entry FIFOs whose space is reserved
+by credits when an operation is accepted. The sweep after reset takes
+``Terminals / 2`` cycles.
+
+Ingest ready is low in every cycle in which a LOGON or LOGOFF or a scan
+request is offered to the store, and while no Es/N0 credit is free. A command
+is offered only after the sweep and is taken in the cycle it is offered,
+because oc_mcs takes one report per cycle except while a scan runs, and no
+command reaches the store then. Ingest ready is therefore low for exactly one
+cycle per LOGON or LOGOFF that reaches the store. The command block answers
+RANGE itself, so only commands answered OK, TID_BUSY or TID_ABSENT reach it.
+Outside reset, the sweep and the hold nothing else lowers ingest ready.
 
 A VBDC message that takes the backlog over VBDC_LIMIT sets it to the limit and
 reports the excess in one event. A full backlog and a full message over a
@@ -166,14 +182,20 @@ Es/N0 records of 48 bits are packed four to a 192-bit row. The report
 pipeline takes one report per cycle through four stages: the read, the
 smoothing add, the shift of the accumulator to the held scale and the
 hysteresis, which writes the row four cycles after the report is accepted.
-A report accepted one or two cycles after another of the same terminal takes
-that report's accumulator from the pipeline registers. A report accepted three
-or four cycles after another of the same row reads that report's row from a
-two-row write history, and the hysteresis stage takes the rows of the two
-reports just ahead of it from the same history. Reports of one terminal or of
-the four terminals of a row therefore never stall. A report that directly
-follows one of its own terminal has a smoothing adder of its own, because
-that feedback is the only one-cycle recurrence.
+The logon record of a LOGON leaves oc_term through the same Es/N0 FIFO as the
+reports, in order with them, marked by an init flag. It takes the same four
+stages and the same forwarding, writes ESN0_INIT as the held value, clears the
+run and the loaded flag, and writes its whole row like a report, so a report
+below means either kind of entry. ESN0_INIT is sampled when oc_mcs accepts
+the logon record. A report accepted one or two cycles after another of the
+same terminal takes that report's accumulator from the pipeline registers. A
+report accepted three or four cycles after another of the same row reads that
+report's row from a two-row write history, and the hysteresis stage takes the
+rows of the two reports just ahead of it from the same history. Every row
+write therefore carries the newest copy of each record in the row, and
+reports of one terminal or of the four terminals of a row never stall. A
+report that directly follows one of its own terminal has a smoothing adder of
+its own, because that feedback is the only one-cycle recurrence.
 
 ``esn0.ready`` is low from the cycle after a snapshot is presented until
 eight cycles after the last one, and a lookup waits until the last report has
@@ -248,10 +270,47 @@ grant.
 Both streams read one buffer through its single port and alternate when they
 read in the same cycle, so each runs at half a beat per cycle while the other
 reads the same buffer, and at one beat per cycle otherwise. A stalled stream
-stops reading once its four-entry FIFO is full. The bounds in section 10.4 of
-the Interface Datasheet follow: a read is granted at least every other cycle,
-record k of a plan leaves at most 4 + 2k cycles after the header, and at half
-rate a list header costs no cycle because the next entry arrives meanwhile.
+stops reading once its four-entry FIFO is full, counting the read still in the
+buffer.
+
+A stream starts its walk and its beat sequence in the same cycle S. The
+timing of the first beats with a ready sink and no other reader is listed
+below.
+
+=========== ================================================================
+Cycle       Step
+=========== ================================================================
+S + 1       The header is loaded into the output register and the walk picks
+            the first non-empty word
+S + 2       The header is valid and the word is fetched
+S + 3       The word is held one stage ahead
+S + 4       The first slot is presented and its read is granted
+S + 5       The entry returns from the buffer and enters the FIFO
+S + 6       The entry leaves the FIFO and is loaded into the output register
+S + 7       The first record is valid, five cycles after the header
+=========== ================================================================
+
+A read waits at most one cycle for the other stream, so with a ready sink the
+first record leaves at most six cycles after the header and each later record
+at most two cycles after the one before it. Record k then leaves at most
+6 + 2k cycles after the header, which gives 2R + 4 for the plan stream. In the
+lists every header beat but the first can add one cycle, which gives
+2R + C + 3. When the other sink holds TREADY low throughout, the other stream
+makes only the four reads that fill its FIFO, and each delays a read of this
+stream by one cycle. Record k then leaves at most 9 + k cycles after the
+header, which gives R + 8 for the plan stream and R + C + 7 for the lists.
+These are the bounds in section 10.4 of the Interface Datasheet. On full-size
+plans of 4,090 records on 64 carriers the unit testbench reaches the two plan
+bounds and the tighter list bound exactly (8,184, 4,098 and 4,161 cycles),
+and the lists take 8,183 cycles against 8,247 with both sinks ready.
+
+A plan without an enabled carrier (C = 0), which is every plan from reset
+until a commit enables a carrier and every plan after a commit that disables
+all carriers, has no record and no burst list. The list stream finds no
+enabled carrier in cycle S and finishes the plan without a beat, and
+the plan stream finishes it when its header is loaded, so the buffer is
+released as soon as the header is registered and planning continues.
+
 The largest bound, 8,247 cycles, is about a thousandth of a superframe. A plan
 that is emitted had its first beat before its superframe began, so with ready
 sinks each stream is free again early in that superframe, at least a

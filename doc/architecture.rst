@@ -307,9 +307,10 @@ and the lists take 8,183 cycles against 8,247 with both sinks ready.
 A plan without an enabled carrier (C = 0), which is every plan from reset
 until a commit enables a carrier and every plan after a commit that disables
 all carriers, has no record and no burst list. The list stream finds no
-enabled carrier in cycle S and finishes the plan without a beat, and
-the plan stream finishes it when its header is loaded, so the buffer is
-released as soon as the header is registered and planning continues.
+enabled carrier in cycle S and finishes the plan without a beat, and the plan
+stream finishes it when its header is loaded. The buffer is therefore released
+as soon as the header is registered, whatever the list sink does, and planning
+continues.
 
 The largest bound, 8,247 cycles, is about a thousandth of a superframe. A plan
 that is emitted had its first beat before its superframe began, so with ready

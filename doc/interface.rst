@@ -331,9 +331,10 @@ that is out of range, absent or leaving, or an ESN0 message with a class above
 
 ``s_ingest_tready`` is low during reset, during the store sweep after reset
 (until STATUS.init_done), and during the hold of each plan (section 7.2). It is
-also low for exactly one cycle each time a LOGON or LOGOFF is executed in the
-terminal store, whatever its result code, because the command takes that
-cycle's slot of the store. Otherwise the port takes one message per cycle,
+also low for exactly one cycle each time a LOGON or LOGOFF reaches the
+terminal store, that is each one answered OK, TID_BUSY or TID_ABSENT, because
+the command takes that cycle's slot of the store. A LOGON or LOGOFF answered
+RANGE does not reach the store and does not lower it. Otherwise the port takes one message per cycle,
 including consecutive messages for one terminal.
 
 7 Plan Computation
@@ -658,7 +659,10 @@ Burst list Any                      2R + C + 3     8,247
 Burst list TREADY low throughout    R + C + 7      4,161
 ========== ======================== ============== ============
 
-A plan without records is a header alone on the plan stream. The largest bound
+A plan without records is a header alone on the plan stream. A plan without
+an enabled carrier (C = 0) sends no beat on the burst-list stream, which has
+ended that plan at the plan's hand-off, so its buffer is freed when the plan
+stream has ended it. The largest bound
 is about a thousandth of a superframe, so with both sinks ready a stream
 has ended the previous plan long before the next plan's superframe begins, and
 the shared buffer does not make a plan late.

@@ -689,6 +689,8 @@ VBDC granted in an aborted plan                        Never settled (a CRA-only
 RBDC renewal in the superframe its request expires     The renewal's stamp decides; the request is live again
 Realignment of the time count                          Section 3.2; pending commits stay pending
 LEAD written while a plan computes                     Applies from the next start
+ESN0_INIT written while a LOGON is queued or executing The LOGON takes the old or the new value (the order is
+                                                       free). A LOGON pushed after the write takes the new one
 Plans completed while output is stalled                Emitted in target order, or dropped as late (10.3)
 ====================================================== ==========================================================
 

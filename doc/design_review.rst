@@ -67,3 +67,55 @@ S5    No rule says when a late complete plan is        Medium   A plan whose sup
 S6    A full response queue stalls the command queue   High     Each accepted command reserves its response      smoke, cmd_queue, oc_cmd unit
       and the drain, so planning stops.                         entry, and CMD_FREE counts both queues.
 ===== ================================================ ======== ================================================ ==============================
+
+2 Review of the Timing and Accounting Changes
+=============================================
+
+The pipelining for 400 MHz, the exact clipped-byte count, the one-step count
+of unplaced bursts and the stream rate bounds changed the plan, so the changed
+plan was checked again from the requirements and the plan alone. The table
+below lists each case that was raised, its severity as raised, the outcome and
+the test or run that decides it. A case marked as no fault was worked through
+the RTL and is now reached by the named directed test, and the plan text was
+made exact where it left the case open.
+
+===== ================================================ ======== ================================================ ==============================
+ID    Failing case                                     Severity Outcome                                          Test or run
+===== ================================================ ======== ================================================ ==============================
+T1    The next list member is read ahead while the     High     No fault. No member is fetched ahead while the   oc_alloc unit (short lists)
+      current member's visit is in flight, so a list            next pointer names the member in flight or a
+      of one member is visited with a stale entry and           writeback is written, and an unlinked pointer is
+      over-granted.                                             forwarded to the member fetched ahead.
+T2    VBDC conservation counted at a plan start        Medium   Specification fault, fixed. The balance is       vbdc_limit, demand_load
+      counts bytes granted by an emitted plan both as           stated with the net backlog and the shortfall
+      granted and in the backlog until the next scan.           per terminal, whenever no plan waits for
+                                                                emission.
+T3    A plan with no enabled carrier has no list beat, High     No fault. The list stream ends such a plan at    no_carrier, oc_out unit
+      so its buffer is never freed and planning stops.          its hand-off without a beat. The specification
+                                                                now says so.
+T4    The guarantee and weighted passes decide the     Medium   No fault. The next visit is decided in the       oc_alloc unit (group state)
+      next visit from group state one cycle old and             writeback cycle from flags that already count
+      over-grant past a cap, deficit or emptied list.           the response.
+T5    One candidate per group of 32 slots cannot give  Medium   No fault. Each group keeps a fit at or after the oc_place unit (target in group)
+      the earliest fit when the target lies inside a            target and its lowest fit, and the first group
+      group.                                                    with a fit at or after the target wins.
+T6    A report of a row partner overwrites the record  Medium   No fault. The logon record passes through the    oc_mcs unit (logon forwarding)
+      that a LOGON initialises in the Es/N0 store.              report pipeline with the same forwarding.
+T7    The stream rate bounds rest on a first-record    Medium   No fault. The plan now gives the latency chain   stream_rate, oc_out unit
+      latency that the plan does not show.                      from the header to the first record, and the
+                                                                bounds are reached exactly at full size.
+T8    Whether scan requests count as operations in     Medium   No fault. Only commands and ingest block a scan  demand_full (16,439-cycle
+      flight in oc_term decides between a 41,000-cycle          request, and the one-port reads and writes sit   hold), oc_term unit
+      scan and colliding one-port accesses.                     in different stages.
+T9    Ingest ready at a LOGON or LOGOFF refused with   Low      Specification made exact. Only a LOGON or LOGOFF ingest_ready
+      RANGE is not decided by the specification.                that reaches the store lowers ready, for one
+                                                                cycle.
+T10   The budget rounds one row down, omits the wait   Low      Fixed in the plan. The budget is 460,502 cycles  worst_plan (every_class)
+      for the store sweep after reset and names a               with the writeback after each pass search, and
+      load claimed to be impossible.                            the named load was built and took 331,947.
+T11   A sentence of the emission rules was broken by   Low      Fixed.                                           None, text only
+      an edit, so the drop rule was unclear.
+T12   Ingest ready falls for one cycle at every LOGON  Medium   Specification fault, fixed. The command takes    ingest_ready, every top-level
+      or LOGOFF, which the specification did not                the cycle's slot of the terminal store, so the   test (bound ready checker)
+      allow outside reset, the sweep and the hold.              specification states the one-cycle stall.
+===== ================================================ ======== ================================================ ==============================

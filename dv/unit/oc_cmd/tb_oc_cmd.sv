@@ -17,6 +17,7 @@ module tb_oc_cmd;
   localparam int unsigned WatchdogCycles = 1_000_000;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
+  localparam int unsigned UnplacedMax = (1 << BurstCountW) - 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -1227,6 +1228,57 @@ module tb_oc_cmd;
     expect_eq("clipped bytes passed 2^32", bytes > 64'h1_0000_0000, 1);
   endtask
 
+  // Unplaced events of every category and count, one a cycle with no gap.
+  // A category repeats in the next cycle, and the others follow one another.
+  task automatic test_unplaced_counts();
+    logic [31:0] totals[4];
+    int unsigned counts[$];
+    int unsigned categories[$];
+    for (int category = 0; category < 4; category++) begin
+      read_value(RegCntBase + 12'(4 * (CntUnplacedCra + category)), totals[category]);
+    end
+    for (int category = 0; category < 4; category++) begin
+      categories.push_back(category);
+      counts.push_back(UnplacedMax);
+      categories.push_back(category);
+      counts.push_back(UnplacedMax);
+      categories.push_back(category);
+      counts.push_back(1);
+      categories.push_back(category);
+      counts.push_back(2);
+      categories.push_back(category);
+      counts.push_back(UnplacedMax - 1);
+      categories.push_back((category + 1) % 4);
+      counts.push_back(1 << (BurstCountW - 1));
+    end
+    for (int index = 0; index < 200; index++) begin
+      categories.push_back($urandom_range(0, 3));
+      counts.push_back($urandom_range(1, UnplacedMax));
+    end
+    @(negedge clk);
+    foreach (counts[index]) begin
+      events.unplaced                    = '0;
+      events.unplaced[categories[index]] = 1'b1;
+      events.unplaced_bursts             = burst_count_t'(counts[index]);
+      totals[categories[index]] += counts[index];
+      @(negedge clk);
+    end
+    events_idle();
+    repeat (3) @(negedge clk);
+    for (int category = 0; category < 4; category++) begin
+      read_expect(RegCntBase + 12'(4 * (CntUnplacedCra + category)), totals[category]);
+    end
+
+    // A lone event of the largest count after a gap
+    events.unplaced[CatCra] = 1'b1;
+    events.unplaced_bursts  = burst_count_t'(UnplacedMax);
+    totals[CatCra] += UnplacedMax;
+    @(negedge clk);
+    events_idle();
+    repeat (3) @(negedge clk);
+    read_expect(RegCntBase + 12'(4 * CntUnplacedCra), totals[CatCra]);
+  endtask
+
   task automatic test_reset_in_traffic();
     push_ok(OpStageModcod, 130, modcod_arg0(3, 10), 32'd77);
     push_ok(OpLogon, 131, logon_arg0(60, 0, 0), 0);
@@ -1443,6 +1495,8 @@ module tb_oc_cmd;
     test_counters();
     $display("%t clipped_bytes", $time);
     test_clipped_bytes();
+    $display("%t unplaced_counts", $time);
+    test_unplaced_counts();
     $display("%t reset_in_traffic", $time);
     test_reset_in_traffic();
     $display("%t commit_after_reset", $time);

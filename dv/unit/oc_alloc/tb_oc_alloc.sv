@@ -7,7 +7,8 @@ module tb_oc_alloc
   import oc_alloc_pkg::*;
   import oc_alloc_tb_pkg::*;
 #(
-    parameter int unsigned Terminals = 256
+    parameter int unsigned Terminals    = 256,
+    parameter int unsigned PlaceLatency = 5
 );
 
   localparam int unsigned AddrW = $clog2(Terminals);
@@ -47,7 +48,7 @@ module tb_oc_alloc
       dem_latency_max: 8,
       dem_gap_percent: 20,
       place_latency_min: 1,
-      place_latency_max: 6,
+      place_latency_max: PlaceLatency + 3,
       place_ready_percent: 70,
       miss_percent: 15,
       full_percent: 10,
@@ -59,8 +60,8 @@ module tb_oc_alloc
       dem_latency_min: 3,
       dem_latency_max: 3,
       dem_gap_percent: 0,
-      place_latency_min: 4,
-      place_latency_max: 4,
+      place_latency_min: PlaceLatency,
+      place_latency_max: PlaceLatency,
       place_ready_percent: 100,
       miss_percent: 0,
       full_percent: 0,
@@ -263,7 +264,10 @@ module tb_oc_alloc
   // Placement responder
   // ---------------------------------------------------------------------------
   // Holds the occupancy count of each class, so a full class never fits, and
-  // a fixed set of terminal and class pairs whose timeline never fits.
+  // a fixed set of terminal and class pairs whose timeline never fits. It
+  // answers a set number of cycles after it takes a request, PlaceLatency in
+  // the steady cases as the placer does, and takes the next request in the
+  // response cycle.
   bit          timeline_full   [ Terminals] [NumClasses];
   int unsigned class_free      [NumClasses];
   bit          place_busy;
@@ -1027,10 +1031,26 @@ module tb_oc_alloc
     end
   endtask
 
-  // One group whose guarantee covers all demand, so every visit places
+  // Costs of the cycle budget, with a search of the placer's latency
+  localparam int unsigned SearchCycles = PlaceLatency;
+  localparam int unsigned UnsearchedVisitCycles = 3;
+  localparam int unsigned ServeCycles = 7;
+  localparam int unsigned GuaranteeGroupCycles = 4;
+  localparam int unsigned PassEdgeCycles = 2;
+  localparam int unsigned CraTidCycles = 2;
+
+  function automatic void expect_within(string name, longint unsigned cycles,
+                                        longint unsigned bound);
+    $display("  %s %0d cycles, bound %0d", name, cycles, bound);
+    if (cycles > bound) fail($sformatf("%s takes %0d cycles, over %0d", name, cycles, bound));
+  endfunction
+
+  // One group whose guarantee covers all demand, so every visit of the RBDC
+  // guarantee pass places. With no FCA allowed, every FCA visit unlinks its
+  // member without a search, in one serve of the group.
   task automatic measure_visits(sf_t target);
-    real placing;
-    real unlinking;
+    int unsigned placing;
+    int unsigned unlinking;
     knobs = SteadyKnobs;
     one_class_tables(1, 4096);
     plan_tabs.fca_max      = 0;
@@ -1042,13 +1062,75 @@ module tb_oc_alloc
     new_timelines();
     clear_pass_cycles();
     run_plan("cycles, visits", target);
-    placing   = real'(pass_cycles[StageRbdcGuarantee]) / model.stage_visits[StageRbdcGuarantee][0];
-    unlinking = real'(pass_cycles[StageFca]) / model.stage_visits[StageFca][0];
+    placing   = model.stage_visits[StageRbdcGuarantee][0];
+    unlinking = model.stage_visits[StageFca][0];
+    expect_true(placing == 2 * Terminals && model.stage_requests[StageRbdcGuarantee] == placing,
+                "cycles, visits: not every guarantee visit placed");
+    expect_true(unlinking == Terminals && model.stage_requests[StageFca] == 0,
+                "cycles, visits: FCA visits searched");
     $display("  placing visits %0.3f cycles each (%0d visits), unlink-only visits %0.3f (%0d)",
-             placing, model.stage_visits[StageRbdcGuarantee][0], unlinking,
-             model.stage_visits[StageFca][0]);
-    if (placing > 5.1) fail($sformatf("placing visits take %0.3f cycles", placing));
-    if (unlinking > 3.1) fail($sformatf("unlink-only visits take %0.3f cycles", unlinking));
+             real'(pass_cycles[StageRbdcGuarantee]) / placing, placing,
+             real'(pass_cycles[StageFca]) / unlinking, unlinking);
+    // Each placed burst is charged its search and one serve of its group
+    expect_within(
+        "RBDC guarantee pass", pass_cycles[StageRbdcGuarantee],
+        placing * (SearchCycles + ServeCycles) + NumGroups * GuaranteeGroupCycles + PassEdgeCycles);
+    expect_within("FCA pass", pass_cycles[StageFca],
+                  unlinking * UnsearchedVisitCycles + ServeCycles + PassEdgeCycles);
+  endtask
+
+  // Eight groups of weight 1 and no guarantee, so every weighted round
+  // serves each group for exactly one burst
+  task automatic measure_rounds(sf_t target);
+    int unsigned serves;
+    knobs = SteadyKnobs;
+    one_class_tables(2, 4096);
+    plan_tabs.fca_max = 0;
+    for (int g = 0; g < NumGroups; g++) begin
+      plan_tabs.weight[g]    = (g < 8) ? 1 : 0;
+      plan_tabs.guarantee[g] = 0;
+      plan_tabs.cap[g]       = 4096;
+    end
+    demand.clear();
+    for (int unsigned tid = 0; tid < Terminals; tid += 4) begin
+      demand.set(tid, (tid / 4) % 8, 2, 0, 6, 0);
+    end
+    new_timelines();
+    clear_pass_cycles();
+    run_plan("cycles, weighted rounds", target);
+    serves = model.stage_requests[StageRbdcWeighted];
+    expect_true(serves == 6 * (Terminals / 4), "cycles, weighted rounds: not every burst placed");
+    $display("  weighted serves %0.3f cycles each (%0d serves)",
+             real'(pass_cycles[StageRbdcWeighted]) / serves, serves);
+    expect_within("RBDC guarantee pass, no group served", pass_cycles[StageRbdcGuarantee],
+                  NumGroups * GuaranteeGroupCycles + PassEdgeCycles);
+    expect_within("RBDC weighted pass", pass_cycles[StageRbdcWeighted],
+                  serves * (SearchCycles + ServeCycles) + PassEdgeCycles);
+  endtask
+
+  // Every terminal has CRA bursts and no class at or above its preferred one,
+  // so the CRA pass walks the table without a search and counts each rest,
+  // of up to 255 bursts, in one event
+  task automatic measure_cra_walk(sf_t target);
+    int unsigned expected_unplaced = 0;
+    knobs = SteadyKnobs;
+    random_tables(4096);
+    demand.clear();
+    for (int unsigned tid = 0; tid < Terminals; tid++) begin
+      int unsigned bursts = (tid % 2 == 1) ? 1 + tid % 3
+          : NumBurstCounts - 1 - (tid / 2) % (NumBurstCounts / 2);
+      demand.set(tid, tid % NumGroups, 5, bursts, 0, 0);
+      demand.records[tid].usable = class_mask_t'(5'h1f);
+      expected_unplaced += bursts;
+    end
+    new_timelines();
+    run_plan("cycles, CRA walk without searches", target);
+    expect_true(burst_requests == 0, "cycles, CRA walk: search issued");
+    expect_true(
+        unplaced_seen[CatCra] == expected_unplaced, $sformatf(
+        "cycles, CRA walk: %0d unplaced, expected %0d", unplaced_seen[CatCra], expected_unplaced));
+    expect_within("CRA walk without searches", cra_done_cycle - scan_done_cycle,
+                  Terminals * CraTidCycles + PassEdgeCycles);
   endtask
 
   // Every terminal present with CRA, RBDC and VBDC demand on 4,096 slots.
@@ -1195,6 +1277,8 @@ module tb_oc_alloc
       // Cycle counts
       measure_scan(target + 1);
       measure_visits(target + 2);
+      measure_rounds(target + 3);
+      measure_cra_walk(target + 4);
     end
 
     $display("seeded requests %0d, class misses %0d, pass requests %0d, VBDC bytes %0d",

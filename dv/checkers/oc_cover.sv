@@ -513,6 +513,10 @@ module oc_cover
   c_unplaced_cra :
   cover property (@(posedge clk) disable iff (!rst_n) events.unplaced[CatCra]);
 
+  c_unplaced_cra_several :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      events.unplaced[CatCra] && events.unplaced_bursts > burst_count_t'(1));
+
   c_unplaced_rbdc :
   cover property (@(posedge clk) disable iff (!rst_n) events.unplaced[CatRbdc]);
 

@@ -367,8 +367,8 @@ Slot bases                        0       The 64 carriers take one cycle each wh
 Scan and list closures            16,500  Each tid takes two cycles of the demand table, plus the
                                           fill of the snapshot pipeline.
 CRA walk without searches         16,400  A tid that issues no search costs at most its read and
-                                          its writeback, and the rest of the walk is hidden
-                                          behind the searches.
+                                          its writeback, the walk takes four cycles to fill and
+                                          drain, and the rest is hidden behind the searches.
 Searches that place               20,500  At most 4,090 bursts are placed, each search taking
                                           five cycles.
 Searches that fail                245,800 A failed search blocks its class for the terminal, so

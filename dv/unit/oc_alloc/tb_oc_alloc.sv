@@ -1229,6 +1229,7 @@ module tb_oc_alloc
   localparam int unsigned GuaranteeGroupCycles = 4;
   localparam int unsigned PassEdgeCycles = 2;
   localparam int unsigned CraTidCycles = 2;
+  localparam int unsigned CraWalkFillCycles = 4;
 
   function automatic void expect_within(string name, longint unsigned cycles,
                                         longint unsigned bound);
@@ -1321,7 +1322,7 @@ module tb_oc_alloc
         unplaced_seen[CatCra] == expected_unplaced, $sformatf(
         "cycles, CRA walk: %0d unplaced, expected %0d", unplaced_seen[CatCra], expected_unplaced));
     expect_within("CRA walk without searches", cra_done_cycle - scan_done_cycle,
-                  Terminals * CraTidCycles + PassEdgeCycles);
+                  Terminals * CraTidCycles + CraWalkFillCycles + PassEdgeCycles);
   endtask
 
   // Every terminal present with CRA, RBDC and VBDC demand on 4,096 slots.

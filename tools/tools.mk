@@ -65,3 +65,27 @@ synth_check = log=$(1)/synth.log; netlist=$(1)/$(2).v; status=0; \
 # Compile only, to tell a mutant that does not build from one that is killed.
 # Arguments: file list, top.
 sim_elab = poppy elab -f $(1) --top $(2)
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+LAYOUT_EXE := $(shell command -v laypnr)
+NUM_CORES ?= $(shell nproc)
+
+# One call of OpenROAD-flow-scripts with laypnr as its OpenROAD. Arguments:
+# design config, work folder, top, netlist, macros, further make words.
+layout_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+              LAYOUT_TOP=$(3) LAYOUT_NETLIST=$(abspath $(4)) \
+              LAYOUT_MACROS="$(5)" OPENROAD_EXE=$(LAYOUT_EXE) \
+              NUM_CORES=$(NUM_CORES) $(6)
+
+# Lay out one unit from its netlist to GDS. The first call copies the netlist
+# in as the synthesis result. The second names that copy with -o, because the
+# flow would otherwise take it as out of date and redo every stage. Arguments:
+# design config, work folder, top, netlist, macros, log.
+layout_run = results=$(abspath $(2))/results/asap7/$(3)/base; \
+  if [ -z "$(LAYOUT_EXE)" ]; then echo "layout: laypnr is not on PATH" > $(6); false; \
+  else { $(call layout_flow,$(1),$(2),$(3),$(4),$(5),synth) && \
+    $(call layout_flow,$(1),$(2),$(3),$(4),$(5),-o $$results/1_2_yosys.v \
+      -o $$results/1_2_yosys.sdc); } > $(6) 2>&1; fi

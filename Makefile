@@ -258,3 +258,41 @@ mutants:
 	MUTANT_ELAB='$(call sim_elab,{list},{top})' \
 	MUTANT_SIM='$(call sim_run,{list},{top},{seed},{args})' \
 	  dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Each unit is laid out at full size from the synthesized top, with the same
+# settings and constraints. The routed netlist of unit U is
+# build/pnr/U/results/asap7/U/base/6_final.v.
+LAYOUT_BUILD := build/pnr
+LAYOUT_CONFIG := syn/config.mk
+LAYOUT_UNITS := oc_cmd oc_term oc_mcs oc_alloc oc_place oc_seq oc_out
+LAYOUT_JOBS ?= 1
+LAYOUT_NETLIST := $(SYNTH_BUILD)/oc_top.v
+LAYOUT_CHECK := python3 syn/layout_check.py $(LAYOUT_BUILD)
+
+.PHONY: pnr pnr-units $(LAYOUT_UNITS:%=pnr-%)
+
+pnr: synth
+	@$(MAKE) --no-print-directory -k -j $(LAYOUT_JOBS) pnr-units; \
+	echo "layout summary"; $(LAYOUT_CHECK) $(LAYOUT_UNITS)
+
+pnr-units: $(LAYOUT_UNITS:%=pnr-%)
+
+# The unit's module is cut out of the synthesized top, and the macros that it
+# holds are read from its instances.
+$(LAYOUT_UNITS:%=pnr-%): pnr-%:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@[ -s $(LAYOUT_NETLIST) ] || { echo "pnr: no netlist $(LAYOUT_NETLIST), run make synth"; exit 1; }
+	@dir=$(LAYOUT_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir; \
+	awk -v unit=$* '$$1 == "module" && index($$2, unit "(") == 1 { keep = 1 } \
+	  keep { print } keep && $$1 == "endmodule" { exit }' $(LAYOUT_NETLIST) > $$dir/$*.v; \
+	grep -q endmodule $$dir/$*.v || { echo "pnr: no module $* in $(LAYOUT_NETLIST)"; exit 1; }; \
+	macros=$$(awk '$$1 ~ /^fake(ram|regfile)[0-9a-z_]+$$/ { print $$1 }' $$dir/$*.v | sort -u | paste -s -d ' '); \
+	echo "$* layout started, macros: $${macros:-none}"; \
+	start=$$(date +%s); status=0; \
+	$(call layout_run,$(LAYOUT_CONFIG),$(LAYOUT_BUILD)/$*,$*,$(LAYOUT_BUILD)/$*/$*.v,$$macros,$$dir/layout.log) || status=$$?; \
+	echo $$status > $$dir/layout.status; \
+	echo $$(( $$(date +%s) - start )) > $$dir/layout.seconds; \
+	$(LAYOUT_CHECK) $*

@@ -78,6 +78,7 @@ layout_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
               LAYOUT_TOP=$(3) LAYOUT_NETLIST=$(abspath $(4)) \
               LAYOUT_MACROS="$(5)" OPENROAD_EXE=$(LAYOUT_EXE) \
+              POST_FLOORPLAN_TCL=$(abspath tools/layout_align.tcl) \
               NUM_CORES=$(NUM_CORES) $(6)
 
 # Lay out one unit from its netlist to GDS. The first call copies the netlist

@@ -267,7 +267,8 @@ mutants:
 # build/pnr/U/results/asap7/U/base/6_final.v.
 LAYOUT_BUILD := build/pnr
 LAYOUT_CONFIG := syn/config.mk
-LAYOUT_UNITS := oc_cmd oc_term oc_mcs oc_alloc oc_place oc_seq oc_out
+# Largest first, so that runs in parallel end close together
+LAYOUT_UNITS := oc_place oc_out oc_alloc oc_mcs oc_cmd oc_term oc_seq
 LAYOUT_JOBS ?= 1
 LAYOUT_NETLIST := $(SYNTH_BUILD)/oc_top.v
 LAYOUT_CHECK := python3 syn/layout_check.py $(LAYOUT_BUILD)

@@ -6,12 +6,13 @@
 # Arguments
 # -----------------------------------------------------------------------------
 # Pairs of key and value. The keys lib, lef, keep, define, param and reset may
-# repeat, and Liberty files are read in the order given.
+# repeat, and Liberty files are read in the order given. With ports 1 the kept
+# units keep the ports of their text, and no constant or logic crosses them.
 set options [dict create lib {} lef {} keep {} define {} param {} reset {} \
-    threads 1]
+    threads 1 ports 0]
 foreach {key value} $argv {
   switch -- $key {
-    top - list - sdc - out - threads {
+    top - list - sdc - out - threads - ports {
       dict set options $key $value
     }
     lib - lef - keep - define - param - reset {
@@ -68,7 +69,11 @@ if {[llength [dict get $options reset]] > 0} {
   set_reset_inputs [dict get $options reset]
 }
 if {[llength [dict get $options keep]] > 0} {
-  set_keep_hierarchy [dict get $options keep]
+  if {[dict get $options ports]} {
+    set_keep_hierarchy -ports [dict get $options keep]
+  } else {
+    set_keep_hierarchy [dict get $options keep]
+  }
 }
 
 set read_options [list -top $top]

@@ -30,14 +30,14 @@ SYNTH_THREADS ?= $(shell nproc)
 
 # Synthesize one top with its units kept as modules. Arguments: top, file list,
 # constraints, output folder, Liberty files, LEF files, kept units, defines,
-# parameters, reset inputs. The netlist is <folder>/<top>.v, with reports and
-# summary.txt beside it.
+# parameters, reset inputs, and 1 to keep the units' ports as written. The
+# netlist is <folder>/<top>.v, with reports and summary.txt beside it.
 synth_run = gatesyn tools/synth.tcl top $(1) list $(2) sdc $(3) out $(4) \
             threads $(SYNTH_THREADS) \
             $(foreach file,$(5),lib $(file)) $(foreach file,$(6),lef $(file)) \
             $(foreach name,$(7),keep $(name)) $(foreach name,$(8),define $(name)) \
             $(foreach name,$(9),param $(name)) $(foreach name,$(10),reset $(name)) \
-            > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
+            $(if $(11),ports $(11)) > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
 
 # Refuse a run whose netlist is empty or holds a latch, or in which the clock
 # was out of reach (FLOW-042). Such a run is built for a slower clock than the
@@ -78,7 +78,6 @@ layout_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
               LAYOUT_TOP=$(3) LAYOUT_NETLIST=$(abspath $(4)) \
               LAYOUT_MACROS="$(5)" OPENROAD_EXE=$(LAYOUT_EXE) \
-              POST_FLOORPLAN_TCL=$(abspath tools/layout_align.tcl) \
               NUM_CORES=$(NUM_CORES) $(6)
 
 # Lay out one unit from its netlist to GDS. The first call copies the netlist

@@ -12,11 +12,6 @@ set port_min     50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port delays refer to a virtual copy of the clock. It stands for the clock at
-# the registers of the neighbouring unit, which the layout may align with the
-# tree of this one once the tree is built.
-create_clock -name clk_ports -period $clock_period
-
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
@@ -33,10 +28,10 @@ set output_min [expr {-$port_min}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_max  -clock clk_ports $data_inputs
-set_input_delay  -min $input_min  -clock clk_ports $data_inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset

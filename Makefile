@@ -262,22 +262,34 @@ mutants:
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# Each unit is laid out at full size from the synthesized top, with the same
-# settings and constraints. The routed netlist of unit U is
-# build/pnr/U/results/asap7/U/base/6_final.v.
+# Each unit is laid out at full size with the same settings and constraints.
+# The netlist comes from a synthesis of the top in which the units keep the
+# ports of their text, so that no constant or logic crosses them. The routed
+# netlist of unit U is build/pnr/U/results/asap7/U/base/6_final.v.
 LAYOUT_BUILD := build/pnr
+LAYOUT_SYNTH := $(LAYOUT_BUILD)/synth
 LAYOUT_CONFIG := syn/config.mk
 # Largest first, so that runs in parallel end close together
 LAYOUT_UNITS := oc_place oc_out oc_alloc oc_mcs oc_cmd oc_term oc_seq
 LAYOUT_JOBS ?= 1
-LAYOUT_NETLIST := $(SYNTH_BUILD)/oc_top.v
+LAYOUT_NETLIST := $(LAYOUT_SYNTH)/oc_top.v
 LAYOUT_CHECK := python3 syn/layout_check.py $(LAYOUT_BUILD)
 
-.PHONY: pnr pnr-units $(LAYOUT_UNITS:%=pnr-%)
+.PHONY: pnr pnr-synth pnr-units $(LAYOUT_UNITS:%=pnr-%)
 
-pnr: synth
+pnr: pnr-synth
 	@$(MAKE) --no-print-directory -k -j $(LAYOUT_JOBS) pnr-units; \
 	echo "layout summary"; $(LAYOUT_CHECK) $(LAYOUT_UNITS)
+
+pnr-synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(LAYOUT_SYNTH)
+	@start=$$(date +%s); \
+	$(call synth_run,oc_top,$(RTL_LIST),$(SYNTH_SDC),$(LAYOUT_SYNTH),$(SYNTH_LIBS),\
+	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS),rst_n,1); \
+	echo "synthesis took $$(( $$(date +%s) - start )) s"
+	@cat $(LAYOUT_SYNTH)/summary.txt
+	@$(call synth_check,$(LAYOUT_SYNTH),oc_top)
 
 pnr-units: $(LAYOUT_UNITS:%=pnr-%)
 
@@ -285,7 +297,7 @@ pnr-units: $(LAYOUT_UNITS:%=pnr-%)
 # holds are read from its instances.
 $(LAYOUT_UNITS:%=pnr-%): pnr-%:
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@[ -s $(LAYOUT_NETLIST) ] || { echo "pnr: no netlist $(LAYOUT_NETLIST), run make synth"; exit 1; }
+	@[ -s $(LAYOUT_NETLIST) ] || { echo "pnr: no netlist $(LAYOUT_NETLIST), run make pnr-synth"; exit 1; }
 	@dir=$(LAYOUT_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir; \
 	awk -v unit=$* '$$1 == "module" && index($$2, unit "(") == 1 { keep = 1 } \
 	  keep { print } keep && $$1 == "endmodule" { exit }' $(LAYOUT_NETLIST) > $$dir/$*.v; \

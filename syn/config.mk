@@ -39,20 +39,34 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/N
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# The register files have over 200 pins on one 33.6 um edge. At a halo of 2 um
+# the macro placer packs them 2.1 um apart with the pins facing the next macro,
+# and the router is left with thousands of spacing faults there, so units that
+# hold them get a wider channel.
+ifneq ($(filter fakeregfile%,$(LAYOUT_MACROS)),)
+  export MACRO_PLACE_HALO = 6 6
+endif
+
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# oc_seq has some 1,600 cells behind over 2,300 ports, so its die is sized by
+# the pin positions that its edges must offer rather than by its cells.
+ifeq ($(LAYOUT_TOP),oc_seq)
+  export CORE_UTILIZATION = 5
+endif
 
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 # Repair aims a little past zero at both checks, because the routed wires are
 # extracted after the last repair, which only saw global routes.
-export SETUP_SLACK_MARGIN = 15
+export SETUP_SLACK_MARGIN = 30
 export HOLD_SLACK_MARGIN  = 15
 
 # -----------------------------------------------------------------------------

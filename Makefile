@@ -319,3 +319,54 @@ mutants:
 	JOBS=$(JOBS) MUTANT_ELAB='$(call sim_elab,{list},{top})' \
 	MUTANT_SIM='$(call sim_run,{list},{top},{seed},{args})' \
 	  dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Each unit is laid out at full size with the same settings and constraints.
+# The netlist comes from a synthesis of the top in which the units keep the
+# ports of their text, so that no constant or logic crosses them. The routed
+# netlist of unit U is build/pnr/U/results/asap7/U/base/6_final.v.
+LAYOUT_BUILD := build/pnr
+LAYOUT_SYNTH := $(LAYOUT_BUILD)/synth
+LAYOUT_CONFIG := syn/config.mk
+# Largest first, so that runs in parallel end close together
+LAYOUT_UNITS := oc_place oc_out oc_alloc oc_mcs oc_cmd oc_term oc_seq
+LAYOUT_JOBS ?= 1
+LAYOUT_NETLIST := $(LAYOUT_SYNTH)/oc_top.v
+LAYOUT_CHECK := python3 syn/layout_check.py $(LAYOUT_BUILD)
+
+.PHONY: pnr pnr-synth pnr-units $(LAYOUT_UNITS:%=pnr-%)
+
+pnr: pnr-synth
+	@$(MAKE) --no-print-directory -k -j $(LAYOUT_JOBS) pnr-units; \
+	echo "layout summary"; $(LAYOUT_CHECK) $(LAYOUT_UNITS)
+
+pnr-synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(LAYOUT_SYNTH)
+	@start=$$(date +%s); \
+	$(call synth_run,oc_top,$(RTL_LIST),$(SYNTH_SDC),$(LAYOUT_SYNTH),$(SYNTH_LIBS),\
+	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS),rst_n,,1); \
+	echo "synthesis took $$(( $$(date +%s) - start )) s"
+	@cat $(LAYOUT_SYNTH)/summary.txt
+	@$(call synth_check,$(LAYOUT_SYNTH),oc_top)
+
+pnr-units: $(LAYOUT_UNITS:%=pnr-%)
+
+# The unit's module is cut out of the synthesized top, and the macros that it
+# holds are read from its instances.
+$(LAYOUT_UNITS:%=pnr-%): pnr-%:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@[ -s $(LAYOUT_NETLIST) ] || { echo "pnr: no netlist $(LAYOUT_NETLIST), run make pnr-synth"; exit 1; }
+	@dir=$(LAYOUT_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir; \
+	awk -v unit=$* '$$1 == "module" && index($$2, unit "(") == 1 { keep = 1 } \
+	  keep { print } keep && $$1 == "endmodule" { exit }' $(LAYOUT_NETLIST) > $$dir/$*.v; \
+	grep -q endmodule $$dir/$*.v || { echo "pnr: no module $* in $(LAYOUT_NETLIST)"; exit 1; }; \
+	macros=$$(awk '$$1 ~ /^fake(ram|regfile)[0-9a-z_]+$$/ { print $$1 }' $$dir/$*.v | sort -u | paste -s -d ' '); \
+	echo "$* layout started, macros: $${macros:-none}"; \
+	start=$$(date +%s); status=0; \
+	$(call layout_run,$(LAYOUT_CONFIG),$(LAYOUT_BUILD)/$*,$*,$(LAYOUT_BUILD)/$*/$*.v,$$macros,$$dir/layout.log) || status=$$?; \
+	echo $$status > $$dir/layout.status; \
+	echo $$(( $$(date +%s) - start )) > $$dir/layout.seconds; \
+	$(LAYOUT_CHECK) $*

@@ -35,14 +35,14 @@ SYNTH_THREADS ?= $(shell nproc)
 # Synthesize one top with its units kept as modules. Arguments: top, file list,
 # constraints, output folder, Liberty files, LEF files, kept units, defines,
 # parameters, reset inputs and, optionally, a folder for the inner stages that
-# guide the equivalence check. The netlist is <folder>/<top>.v, with reports
-# and summary.txt beside it.
+# guide the equivalence check and 1 to keep the units' ports as written. The
+# netlist is <folder>/<top>.v, with reports and summary.txt beside it.
 synth_run = gatesyn tools/synth.tcl top $(1) list $(2) sdc $(3) out $(4) \
             threads $(SYNTH_THREADS) $(if $(11),stages $(11)) \
             $(foreach file,$(5),lib $(file)) $(foreach file,$(6),lef $(file)) \
             $(foreach name,$(7),keep $(name)) $(foreach name,$(8),define $(name)) \
             $(foreach name,$(9),param $(name)) $(foreach name,$(10),reset $(name)) \
-            > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
+            $(if $(12),ports $(12)) > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
 
 # Refuse a run whose netlist is empty or holds a latch, or in which the clock
 # was out of reach (FLOW-042). Such a run is built for a slower clock than the
@@ -123,3 +123,27 @@ lec_verdict = case $(1) in 0) echo proved ;; 2) echo undecided ;; \
   1) echo "failed (difference)" ;; 3) echo "failed (netlist refused)" ;; \
   4) echo "failed (job, library or reference refused)" ;; \
   *) echo "failed (exit $(1))" ;; esac
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+LAYOUT_EXE := $(shell command -v laypnr)
+NUM_CORES ?= $(shell nproc)
+
+# One call of OpenROAD-flow-scripts with laypnr as its OpenROAD. Arguments:
+# design config, work folder, top, netlist, macros, further make words.
+layout_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+              LAYOUT_TOP=$(3) LAYOUT_NETLIST=$(abspath $(4)) \
+              LAYOUT_MACROS="$(5)" OPENROAD_EXE=$(LAYOUT_EXE) \
+              NUM_CORES=$(NUM_CORES) $(6)
+
+# Lay out one unit from its netlist to GDS. The first call copies the netlist
+# in as the synthesis result. The second names that copy with -o, because the
+# flow would otherwise take it as out of date and redo every stage. Arguments:
+# design config, work folder, top, netlist, macros, log.
+layout_run = results=$(abspath $(2))/results/asap7/$(3)/base; \
+  if [ -z "$(LAYOUT_EXE)" ]; then echo "layout: laypnr is not on PATH" > $(6); false; \
+  else { $(call layout_flow,$(1),$(2),$(3),$(4),$(5),synth) && \
+    $(call layout_flow,$(1),$(2),$(3),$(4),$(5),-o $$results/1_2_yosys.v \
+      -o $$results/1_2_yosys.sdc); } > $(6) 2>&1; fi

@@ -14,13 +14,8 @@ work=build/mutants
 : "${MUTANT_ELAB:?}" "${MUTANT_SIM:?}"
 export units work
 
-expand() {
-  local template=$1 list=$2 top=$3 seed=$4 args=$5
-  template=${template//\{list\}/$list}
-  template=${template//\{top\}/$top}
-  template=${template//\{seed\}/$seed}
-  printf '%s' "${template//\{args\}/$args}"
-}
+# shellcheck source=dv/template.sh
+. dv/template.sh
 
 # -----------------------------------------------------------------------------
 # One mutant

@@ -16,13 +16,8 @@ top=${TB_TOP:-tb_top}
 logs=$build/log
 runs=$build/runs.tsv
 
-expand() {
-  local template=$1 list=$2 top=$3 seed=$4 args=$5
-  template=${template//\{list\}/$list}
-  template=${template//\{top\}/$top}
-  template=${template//\{seed\}/$seed}
-  printf '%s' "${template//\{args\}/$args}"
-}
+# shellcheck source=dv/template.sh
+. dv/template.sh
 
 mkdir -p "$logs" "$build/verilator"
 : >"$runs"

@@ -31,16 +31,18 @@ run_mutant() {
     return
   fi
 
-  # Copy and apply
+  # Copy and apply; a baseline row names no file and runs the clean design
   cp -r rtl dv Makefile tools lint "$dir"/
-  actual=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//')
-  if [ "$actual" != "$old" ]; then
-    echo "broken $id $unit: line $file:$line no longer holds the drawn text" >"$dir.result"
-    return
+  if [ "$file" != - ]; then
+    actual=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//')
+    if [ "$actual" != "$old" ]; then
+      echo "broken $id $unit: line $file:$line no longer holds the drawn text" >"$dir.result"
+      return
+    fi
+    awk -v number="$line" -v text="$new" \
+      'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
+      "$file" >"$dir/$file"
   fi
-  awk -v number="$line" -v text="$new" \
-    'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
-    "$file" >"$dir/$file"
 
   # Test: list:top:seed:args
   IFS=: read -r list top seed args <<<"$test"
@@ -80,7 +82,12 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
     "$test" >>"$selected"
 done <"$table"
 
-tr '\t' '\n' <"$selected" | xargs -d '\n' -n 8 -P "$jobs" bash -c 'run_mutant "$@"' run
+# Every test named by a selected row also runs once on the clean design, so
+# that a test which fails anyway kills no mutant.
+baseline=$work/baseline.tsv
+cut -f8 "$selected" | sort -u | awk -v OFS='\t' '{ print "B" NR, "clean", "baseline", "-", 0, "-", "-", $0 }' \
+  >"$baseline"
+cat "$baseline" "$selected" | tr '\t' '\n' | xargs -d '\n' -n 8 -P "$jobs" bash -c 'run_mutant "$@"' run
 
 # -----------------------------------------------------------------------------
 # Results
@@ -89,8 +96,19 @@ killed=0
 survived=0
 broken=0
 waived=0
-while IFS=$'\t' read -r id rest; do
+declare -A clean=()
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  clean[$test]=fail
+  ! grep -q '^survived .*exit 0)$' "$work/$id.result" 2>/dev/null || clean[$test]=pass
+  [ "${clean[$test]}" = pass ] || echo "baseline: the clean design fails $test ($work/$id)"
+done <"$baseline"
+
+while IFS=$'\t' read -r id unit kind file line old new test; do
   result=$(cat "$work/$id.result" 2>/dev/null || echo "broken $id: no result")
+  case "$result" in
+    killed*) [ "${clean[$test]}" = pass ] ||
+      result="broken $id $unit: killed, but the clean design fails $test too" ;;
+  esac
   echo "${result#* }"
   case "${result%% *}" in
     killed) killed=$((killed + 1)) ;;
@@ -100,5 +118,5 @@ while IFS=$'\t' read -r id rest; do
   esac
 done <"$selected"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built or line gone"
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built, line gone or test failing on the clean design"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

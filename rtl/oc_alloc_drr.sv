@@ -240,6 +240,7 @@ module oc_alloc_drr
   logic        [NumGroups-1:0] below_limit_step_next;
   logic        [NumGroups-1:0] below_cap_step_next;
   logic                        placed_here;
+  logic                        clear_totals;
 
   function automatic logic total_below(slot_count_t total, logic [1:0] extra, slot_count_t limit);
     return ({1'b0, total} + (SlotCountW + 1)'(extra)) < {1'b0, limit};
@@ -247,7 +248,7 @@ module oc_alloc_drr
 
   always_comb begin
     totals_next = totals;
-    if (begin_plan) begin
+    if (clear_totals) begin
       totals_next = '0;
     end else if (placed) begin
       totals_next[placed_group] = totals[placed_group] + 1'b1;
@@ -263,7 +264,7 @@ module oc_alloc_drr
         limit_flags[extra] = total_below(totals[g], 2'(extra), tables.group_guarantee[g]) &&
             cap_flags[extra];
       end
-      if (begin_plan) begin
+      if (clear_totals) begin
         below_cap_next[g] = total_below('0, 2'd0, tables.group_cap[g]);
         below_cap_step_next[g] = total_below('0, 2'd1, tables.group_cap[g]);
         below_limit_next[g] = total_below('0, 2'd0, tables.group_guarantee[g]) && below_cap_next[g];
@@ -284,6 +285,16 @@ module oc_alloc_drr
   end
 
   assign placed_here = placed && (placed_group == group);
+
+  // The totals are cleared one cycle after the plan begins, which keeps the
+  // start input off the 128 limit flags. No burst is placed that early.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_totals <= 1'b0;
+    end else begin
+      clear_totals <= begin_plan;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

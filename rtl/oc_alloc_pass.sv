@@ -129,11 +129,26 @@ module oc_alloc_pass
     return req;
   endfunction
 
+  // One request per class, each from the entry alone, so that the choice of
+  // class, which depends on the classes that are full, selects at the end.
+  typedef burst_req_t [NumClasses-1:0] class_requests_t;
+
+  function automatic class_requests_t requests_by_class(addr_t tid, demand_entry_t entry,
+                                                        category_e burst_category,
+                                                        payload_t [NumModcods-1:0] table_payloads);
+    class_requests_t requests;
+    for (int k = 0; k < NumClasses; k++) begin
+      requests[k] = make_request(tid, entry, class_t'(k), burst_category, table_payloads);
+    end
+    return requests;
+  endfunction
+
   function automatic outlook_t look(addr_t tid, demand_entry_t entry, class_mask_t full_classes,
                                     list_e walked, category_e burst_category,
                                     burst_count_t fca_limit,
                                     payload_t [NumModcods-1:0] table_payloads);
-    outlook_t outlook;
+    outlook_t        outlook;
+    class_requests_t requests;
     case (walked)
       ListRbdc: outlook.met = (entry.rbdc_left == '0);
       ListVbdc: outlook.met = (entry.vbdc_left == '0);
@@ -142,7 +157,8 @@ module oc_alloc_pass
     outlook.candidates   = entry.usable & ~entry.blocked & classes_from(entry.pref_class);
     outlook.open_classes = outlook.candidates & ~full_classes;
     outlook.first        = lowest_class(outlook.open_classes);
-    outlook.req          = make_request(tid, entry, outlook.first, burst_category, table_payloads);
+    requests             = requests_by_class(tid, entry, burst_category, table_payloads);
+    outlook.req          = requests[outlook.first];
     return outlook;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -353,16 +369,16 @@ module oc_alloc_pass
   class_mask_t retry_rest;
   burst_req_t  ahead_second;
   burst_req_t  retry_second;
+  class_requests_t ahead_requests;
+  class_requests_t retry_requests;
 
   assign ahead_rest = ahead_outlook.open_classes & ~full
       & ~(class_mask_t'(1) << ahead_outlook.first);
   assign retry_rest = fallback_classes & ~full & ~(class_mask_t'(1) << fallback_req.burst_class);
-  assign ahead_second = make_request(
-      ahead.tid, ahead.entry, lowest_class(ahead_rest), category, payloads
-  );
-  assign retry_second = make_request(
-      cur.tid, cur.entry, lowest_class(retry_rest), category, payloads
-  );
+  assign ahead_requests = requests_by_class(ahead.tid, ahead.entry, category, payloads);
+  assign retry_requests = requests_by_class(cur.tid, cur.entry, category, payloads);
+  assign ahead_second = ahead_requests[lowest_class(ahead_rest)];
+  assign retry_second = retry_requests[lowest_class(retry_rest)];
   assign issue_req = load_try ? ahead_outlook.req : fallback_req;
   assign issue_rest = load_try ? ahead_rest : retry_rest;
 

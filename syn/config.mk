@@ -42,9 +42,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # The register files have over 200 pins on one 33.6 um edge. At a halo of 2 um
 # the macro placer packs them 2.1 um apart with the pins facing the next macro,
 # and the router is left with thousands of spacing faults there, so units that
-# hold them get a wider channel.
+# hold them get a wider channel. Their pins also sit 0.024 um from the macro's
+# own M4 rails, so the placed macros are moved onto track offsets at which the
+# router reaches every pin from outside the macro.
 ifneq ($(filter fakeregfile%,$(LAYOUT_MACROS)),)
-  export MACRO_PLACE_HALO = 6 6
+  export MACRO_PLACE_HALO     = 6 6
+  export POST_MACRO_PLACE_TCL = $(abspath $(LAYOUT_DIR)macro_snap.tcl)
 endif
 
 # -----------------------------------------------------------------------------

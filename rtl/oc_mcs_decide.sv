@@ -109,9 +109,12 @@ module oc_mcs_decide
   // ---------------------------------------------------------------------------
   // Table-derived values
   // ---------------------------------------------------------------------------
-  // These lag the tables by up to two cycles. The tables are stable from the
-  // bank swap to the end of the scan, and every value is read at least four
-  // stages after the snapshot enters, so no snapshot sees a mixture.
+  // These lag the tables by up to three cycles. The tables are stable from
+  // the bank swap to the end of the scan, and every value is read at least
+  // four stages after the snapshot enters, so no snapshot sees a mixture. The
+  // payloads are registered on entry, because they arrive late from the
+  // command unit and feed two trees of compares.
+  payload_t    [NumModcods-1:0] payload_q;
   level_t      [NumModcods-1:0] threshold;
   level_t      [NumModcods-1:0] threshold_q;
   logic        [NumModcods-1:0] enabled;
@@ -131,10 +134,10 @@ module oc_mcs_decide
   always_comb begin
     for (int unsigned m = 0; m < NumModcods; m++) begin
       threshold[m]            = level_t'($signed(modcod_esn0_req[m])) + level_t'({1'b0, margin});
-      enabled[m]              = (modcod_payload[m] != '0);
+      enabled[m]              = (payload_q[m] != '0);
       robust_leaf[m].valid    = enabled[m];
       robust_leaf[m].modcod   = modcod_t'(m);
-      robust_leaf[m].payload  = modcod_payload[m];
+      robust_leaf[m].payload  = payload_q[m];
       robust_leaf[m].esn0_req = modcod_esn0_req[m];
     end
 
@@ -153,6 +156,7 @@ module oc_mcs_decide
   assign robust_best = easiest_of_four(robust_group_q);
 
   always_ff @(posedge clk) begin
+    payload_q        <= modcod_payload;
     threshold_q      <= threshold;
     enabled_q        <= enabled;
     has_carrier_q    <= has_carrier;
@@ -233,7 +237,7 @@ module oc_mcs_decide
       for (int unsigned m = 0; m < NumModcods; m++) begin
         leaf[k][m].valid   = usable[k][m];
         leaf[k][m].modcod  = modcod_t'(m);
-        leaf[k][m].payload = modcod_payload[m];
+        leaf[k][m].payload = payload_q[m];
       end
       for (int unsigned g = 0; g < Groups; g++) begin
         group_next[k][g] = largest_of_four(leaf[k][g*GroupSize+:GroupSize]);

@@ -200,7 +200,7 @@ LEC_UNITS := $(SYNTH_UNITS)
 LEC_FROM  ?= pnr
 
 lec_pnr_netlist   = build/pnr/$(1)/results/asap7/$(1)/base/6_final.v
-lec_pnr_hints     =
+lec_pnr_hints     = $(LAYOUT_SYNTH)/stages
 lec_synth_netlist = $(LEC_BUILD)/$(1)/synth/$(1).v
 lec_synth_hints   = $(LEC_BUILD)/$(1)/synth/stages
 
@@ -347,7 +347,7 @@ pnr-synth:
 	@mkdir -p $(LAYOUT_SYNTH)
 	@start=$$(date +%s); \
 	$(call synth_run,oc_top,$(RTL_LIST),$(SYNTH_SDC),$(LAYOUT_SYNTH),$(SYNTH_LIBS),\
-	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS),rst_n,,1); \
+	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS),rst_n,$(LAYOUT_SYNTH)/stages,1); \
 	echo "synthesis took $$(( $$(date +%s) - start )) s"
 	@cat $(LAYOUT_SYNTH)/summary.txt
 	@$(call synth_check,$(LAYOUT_SYNTH),oc_top)

@@ -73,41 +73,30 @@ module oc_out_tb;
   bit plan_bursts;
   bit list_bursts;
 
-  initial begin
-    plan_bursts = 1'b0;
+  task automatic stall_bursts(ref bit enable, ref bit stall);
     forever begin
       @(posedge clk);
-      if (plan_bursts) begin
+      if (enable) begin
         int unsigned length;
         length = $urandom_range(3000, 500);
-        plan_stall = 1'b1;
-        while ((length > 0) && plan_bursts) begin
+        stall = 1'b1;
+        while ((length > 0) && enable) begin
           @(posedge clk);
           length--;
         end
-        plan_stall = 1'b0;
+        stall = 1'b0;
         repeat ($urandom_range(40, 1)) @(posedge clk);
       end
     end
-  end
+  endtask
 
   initial begin
+    plan_bursts = 1'b0;
     list_bursts = 1'b0;
-    forever begin
-      @(posedge clk);
-      if (list_bursts) begin
-        int unsigned length;
-        length = $urandom_range(3000, 500);
-        list_stall = 1'b1;
-        while ((length > 0) && list_bursts) begin
-          @(posedge clk);
-          length--;
-        end
-        list_stall = 1'b0;
-        repeat ($urandom_range(40, 1)) @(posedge clk);
-      end
-    end
   end
+
+  initial stall_bursts(plan_bursts, plan_stall);
+  initial stall_bursts(list_bursts, list_stall);
 
   // ===========================================================================
   // Scoreboard

@@ -25,3 +25,17 @@ lint_off -rule UNUSEDSIGNAL -file "*oc_burst_if.sv" -match "*'rsp'?27:13?*"
 
 // The sequencer does not act on the end of the CRA pass.
 lint_off -rule UNUSEDSIGNAL -file "*oc_plan_ctrl_if.sv" -match "*'cra_done'*"
+
+// -----------------------------------------------------------------------------
+// Burst demodulator
+// -----------------------------------------------------------------------------
+// The package holds the whole register map and beat layout, and not every
+// constant has a user in the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/demod/oc_demod_pkg.sv"
+
+// The packing functions take whole records, and not every field of a record
+// goes into the beat: the header beat carries neither class nor MODCOD bank,
+// and the estimate beat carries neither the detection flag nor the symbol
+// pipeline's start, gain and gain shift.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'burst'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'estimate'*"

@@ -1,0 +1,579 @@
+// =============================================================================
+// oc_demod_plan.sv : burst table, list intake, lookups and bank close
+// =============================================================================
+
+// The burst table (spec 5) holds Banks superframe banks of 4,096 entries, one
+// single-port macro per bank. A bank is taken from the free pool by the first
+// list of a superframe and tagged with its superframe; it is closed when the
+// input superframe cur moves ahead of it, swept for the records never looked
+// up, and freed.
+//
+// Each entry is {valid, tid, modcod}. Per bank the flops hold the superframe,
+// the epoch, the chosen MODCOD bank, the slots taken and the last carrier; per
+// bank and carrier the list's presence, class, base and first slot not looked
+// up. A lookup clears the entry it finds, so the close sweep, which runs from
+// the first slot not looked up, sends only records that were never looked up.
+module oc_demod_plan
+  import oc_demod_pkg::*;
+#(
+    parameter int unsigned Banks = ListSuperframes
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // List stream (spec 6.2)
+    input  logic [        63:0] s_list_tdata,
+    input  logic [CarrierW-1:0] s_list_tdest,
+    input  logic                s_list_tlast,
+    input  logic                s_list_tvalid,
+    output logic                s_list_tready,
+
+    oc_demod_cfg_if.unit     settings,
+    oc_demod_lookup_if.plan  lookup,
+    oc_demod_side_if.source  side,
+    oc_demod_ref_if.source   refs,
+    oc_demod_event_if.source events
+);
+
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned TotalW = TableAddrW + 1;
+  localparam int unsigned EntryW = 1 + TidW + ModcodW;
+  localparam int unsigned SideW = CarrierW + $bits(burst_t);
+  localparam int unsigned NoEpochDepth = 4;
+  localparam int unsigned NoEpochCountW = $clog2(NoEpochDepth + 1);
+
+  function automatic logic sf_ahead(input logic [SfTagW-1:0] a, input logic [SfTagW-1:0] b);
+    logic [SfTagW-1:0] diff;
+    diff = a - b;
+    return (diff != '0) && !diff[SfTagW-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bank and list state
+  // ---------------------------------------------------------------------------
+  logic [Banks-1:0]                                 bank_used;
+  logic [Banks-1:0]                                 bank_closing;
+  logic [Banks-1:0]                                 bank_open;
+  logic [Banks-1:0][       SfW-1:0]                 bank_sf;
+  logic [Banks-1:0][    SfTagW-1:0]                 bank_tag;
+  logic [Banks-1:0][    EpochW-1:0]                 bank_epoch;
+  logic [Banks-1:0]                                 bank_mc_valid;
+  logic [Banks-1:0]                                 bank_mc;
+  logic [Banks-1:0][    TotalW-1:0]                 bank_total;
+  logic [Banks-1:0][  CarrierW-1:0]                 bank_last;
+  logic [Banks-1:0][  Carriers-1:0]                 list_present;
+  logic [Banks-1:0][  Carriers-1:0][    ClassW-1:0] list_class;
+  logic [Banks-1:0][  Carriers-1:0][TableAddrW-1:0] list_base;
+  logic [Banks-1:0][  Carriers-1:0][     SlotW-1:0] list_next;
+
+  assign bank_open = bank_used & ~bank_closing;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_tag[b] = bank_sf[b][SfTagW-1:0];
+    end
+  end
+
+  // Per carrier, the last window start looked up (spec 5.3)
+  logic [Carriers-1:0]              lws_valid;
+  logic [Carriers-1:0][SfTagW-1:0]  lws_sf;
+  logic [Carriers-1:0][ SlotW-1:0]  lws_slot;
+
+  // ---------------------------------------------------------------------------
+  // List intake
+  // ---------------------------------------------------------------------------
+  logic [  CarrierW-1:0] list_carrier;
+  logic                  hdr_take;
+  logic                  hdr_new;
+  logic [     BankW-1:0] hdr_bank;
+  logic [       SfW-1:0] hdr_sf;
+  logic [    EpochW-1:0] hdr_epoch;
+  logic                  hdr_mc_valid;
+  logic                  hdr_mc;
+  logic [  CarrierW-1:0] hdr_carrier;
+  logic [    ClassW-1:0] hdr_class;
+  logic [TableAddrW-1:0] hdr_base;
+  logic [    TotalW-1:0] hdr_total;
+  logic                  wr_req;
+  logic [     BankW-1:0] wr_bank;
+  logic [TableAddrW-1:0] wr_addr;
+  logic [    EntryW-1:0] wr_data;
+  logic                  wr_grant;
+  logic                  list_busy;
+  logic [     BankW-1:0] list_busy_bank;
+  logic [     SlotW-1:0] list_busy_wp;
+  logic                  late_valid;
+  logic                  late_ready;
+  logic [  CarrierW-1:0] late_carrier;
+  burst_t                late_burst;
+  logic                  ev_list;
+  logic                  ev_error;
+  logic [1:0][EpochW-1:0] tag_first;
+
+  assign tag_first = {settings.bank_first[1], settings.bank_first[0]};
+
+  oc_demod_plan_list #(
+      .Banks(Banks)
+  ) u_list (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_list_tdata (s_list_tdata),
+      .s_list_tdest (s_list_tdest),
+      .s_list_tlast (s_list_tlast),
+      .s_list_tvalid(s_list_tvalid),
+      .s_list_tready(s_list_tready),
+      .cur_valid    (lookup.cur_valid),
+      .cur_sf       (lookup.cur_sf),
+      .bank_used    (bank_used),
+      .bank_open    (bank_open),
+      .bank_tag     (bank_tag),
+      .bank_epoch   (bank_epoch),
+      .bank_total   (bank_total),
+      .bank_last    (bank_last),
+      .bank_mc_valid(bank_mc_valid),
+      .bank_mc      (bank_mc),
+      .tag_valid    (settings.bank_valid),
+      .tag_first    (tag_first),
+      .list_carrier (list_carrier),
+      .lws_valid    (lws_valid[list_carrier]),
+      .lws_sf       (lws_sf[list_carrier]),
+      .lws_slot     (lws_slot[list_carrier]),
+      .hdr_take     (hdr_take),
+      .hdr_new      (hdr_new),
+      .hdr_bank     (hdr_bank),
+      .hdr_sf       (hdr_sf),
+      .hdr_epoch    (hdr_epoch),
+      .hdr_mc_valid (hdr_mc_valid),
+      .hdr_mc       (hdr_mc),
+      .hdr_carrier  (hdr_carrier),
+      .hdr_class    (hdr_class),
+      .hdr_base     (hdr_base),
+      .hdr_total    (hdr_total),
+      .wr_req       (wr_req),
+      .wr_bank      (wr_bank),
+      .wr_addr      (wr_addr),
+      .wr_data      (wr_data),
+      .wr_grant     (wr_grant),
+      .busy         (list_busy),
+      .busy_bank    (list_busy_bank),
+      .busy_wp      (list_busy_wp),
+      .late_valid   (late_valid),
+      .late_ready   (late_ready),
+      .late_carrier (late_carrier),
+      .late_burst   (late_burst),
+      .ev_list      (ev_list),
+      .ev_error     (ev_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Close sweep
+  // ---------------------------------------------------------------------------
+  logic [     Banks-1:0] bank_blocked;
+  logic [     BankW-1:0] sweep_bank;
+  logic [  CarrierW-1:0] sweep_carrier;
+  logic                  sw_req;
+  logic [TableAddrW-1:0] sw_addr;
+  logic                  sw_grant;
+  logic                  sweep_valid;
+  logic                  sweep_ready;
+  logic [  CarrierW-1:0] sweep_side_carrier;
+  burst_t                sweep_side_burst;
+  logic                  free_valid;
+  logic [     BankW-1:0] free_bank;
+  logic                  free_mc_valid;
+  logic                  free_mc;
+  logic [Banks-1:0][EntryW-1:0] bank_rdata;
+
+  oc_demod_plan_close #(
+      .Banks(Banks)
+  ) u_close (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bank_closing (bank_used & bank_closing),
+      .bank_blocked (bank_blocked),
+      .sweep_bank   (sweep_bank),
+      .sweep_carrier(sweep_carrier),
+      .bank_present (list_present[sweep_bank]),
+      .car_class    (list_class[sweep_bank][sweep_carrier]),
+      .car_base     (list_base[sweep_bank][sweep_carrier]),
+      .car_next     (list_next[sweep_bank][sweep_carrier]),
+      .bank_sf      (bank_sf[sweep_bank]),
+      .bank_epoch   (bank_epoch[sweep_bank]),
+      .bank_mc_valid(bank_mc_valid[sweep_bank]),
+      .bank_mc      (bank_mc[sweep_bank]),
+      .rd_req       (sw_req),
+      .rd_addr      (sw_addr),
+      .rd_grant     (sw_grant),
+      .rd_data      (bank_rdata[sweep_bank]),
+      .out_valid    (sweep_valid),
+      .out_ready    (sweep_ready),
+      .out_carrier  (sweep_side_carrier),
+      .out_burst    (sweep_side_burst),
+      .free_valid   (free_valid),
+      .free_bank    (free_bank),
+      .free_mc_valid(free_mc_valid),
+      .free_mc      (free_mc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Info answers: present and class of a carrier's list, one cycle later
+  // ---------------------------------------------------------------------------
+  logic             info_found;
+  logic [BankW-1:0] info_bank;
+
+  always_comb begin
+    info_found = 1'b0;
+    info_bank  = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_open[b] && (bank_tag[b] == lookup.info_sf)) begin
+        info_found = 1'b1;
+        info_bank  = BankW'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup.info_present <= 1'b0;
+      lookup.info_class   <= '0;
+    end else begin
+      lookup.info_present <= lookup.info_valid && info_found
+                          && list_present[info_bank][lookup.info_carrier];
+      lookup.info_class   <= list_class[info_bank][lookup.info_carrier];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot lookups
+  // ---------------------------------------------------------------------------
+  // Worst lookup latency: a request taken in cycle t is answered in cycle
+  // t + 5, always, because lookups have the bank port first: t + 1 finds the
+  // bank, t + 2 reads the carrier's list state, t + 3 reads the entry, t + 4
+  // takes the entry (and clears it in the bank), t + 5 answers. req_ready is
+  // low in the cycle after a request is taken, so that the clearing write of
+  // one lookup never meets the read of the next, and while the NO_EPOCH queue
+  // could not take the side bursts of the lookups in flight.
+  logic                    l1_valid;
+  logic [    SfTagW-1:0]   l1_sf;
+  logic [  CarrierW-1:0]   l1_carrier;
+  logic [     SlotW-1:0]   l1_slot;
+  logic                    l1_found;
+  logic [     BankW-1:0]   l1_bank;
+
+  logic                    l2_valid;
+  logic                    l2_found;
+  logic [     BankW-1:0]   l2_bank;
+  logic [  CarrierW-1:0]   l2_carrier;
+  logic [     SlotW-1:0]   l2_slot;
+  logic                    l2_present;
+  logic [    ClassW-1:0]   l2_class;
+  logic                    l2_unwritten;
+  logic                    l2_readable;
+
+  logic                    l3_valid;
+  logic                    l3_readable;
+  logic [     BankW-1:0]   l3_bank;
+  logic [TableAddrW-1:0]   l3_addr;
+  logic [  CarrierW-1:0]   l3_carrier;
+  logic [    ClassW-1:0]   l3_class;
+  logic [     SlotW-1:0]   l3_slot;
+
+  logic                    l4_valid;
+  logic                    l4_readable;
+  logic [     BankW-1:0]   l4_bank;
+  logic [TableAddrW-1:0]   l4_addr;
+  logic [  CarrierW-1:0]   l4_carrier;
+  logic [    ClassW-1:0]   l4_class;
+  logic [     SlotW-1:0]   l4_slot;
+  logic [    EntryW-1:0]   l4_entry;
+  logic                    l4_record;
+  logic                    l4_mc_valid;
+  burst_t                  l4_burst;
+
+  logic                    req_take;
+  logic [NoEpochCountW-1:0] ne_count;
+  logic                    ne_room;
+
+  assign ne_room  = (ne_count + NoEpochCountW'(l2_valid) + NoEpochCountW'(l3_valid)
+                   + NoEpochCountW'(l4_valid)) < NoEpochCountW'(NoEpochDepth);
+  assign lookup.req_ready = rst_n && !l1_valid && ne_room;
+  assign req_take = lookup.req_valid && lookup.req_ready;
+
+  // Stage 1: the open bank of the superframe
+  always_comb begin
+    l1_found = 1'b0;
+    l1_bank  = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_open[b] && (bank_tag[b] == l1_sf)) begin
+        l1_found = 1'b1;
+        l1_bank  = BankW'(b);
+      end
+    end
+  end
+
+  // Stage 2: the carrier's list. A slot at or above the write pointer of the
+  // list being taken has no record yet: a record taken for it from now on is
+  // LATE.
+  assign l2_present   = list_present[l2_bank][l2_carrier];
+  assign l2_class     = list_class[l2_bank][l2_carrier];
+  assign l2_unwritten = list_busy && (list_busy_bank == l2_bank) && (list_carrier == l2_carrier)
+                     && (l2_slot >= list_busy_wp);
+  assign l2_readable  = l2_valid && l2_found && l2_present
+                     && (l2_slot < class_slots(l2_class)) && !l2_unwritten;
+
+  // Stage 4: the entry
+  assign l4_entry    = bank_rdata[l4_bank];
+  assign l4_record   = l4_valid && l4_readable && l4_entry[EntryW-1];
+  assign l4_mc_valid = bank_mc_valid[l4_bank];
+  assign l4_burst    = '{
+          tid: l4_entry[EntryW-2-:TidW],
+          sf: bank_sf[l4_bank],
+          start: StartW'(l4_slot << l4_class),
+          modcod: l4_entry[ModcodW-1:0],
+          epoch: bank_epoch[l4_bank],
+          class_id: l4_class,
+          bank: bank_mc[l4_bank],
+          status: l4_mc_valid ? StatusOk : StatusNoEpoch
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      l1_valid  <= 1'b0;
+      l2_valid  <= 1'b0;
+      l3_valid  <= 1'b0;
+      l4_valid  <= 1'b0;
+      lws_valid <= '0;
+      lookup.rsp_valid <= 1'b0;
+      lookup.rsp_hit   <= 1'b0;
+    end else begin
+      l1_valid <= req_take;
+      l2_valid <= l1_valid;
+      l3_valid <= l2_valid;
+      l4_valid <= l3_valid;
+      if (req_take) begin
+        lws_valid[lookup.req_carrier] <= 1'b1;
+      end
+      lookup.rsp_valid <= l4_valid;
+      lookup.rsp_hit   <= l4_record && l4_mc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_take) begin
+      l1_sf      <= lookup.req_sf;
+      l1_carrier <= lookup.req_carrier;
+      l1_slot    <= lookup.req_slot;
+      lws_sf[lookup.req_carrier]   <= lookup.req_sf;
+      lws_slot[lookup.req_carrier] <= lookup.req_slot;
+    end
+    l2_found    <= l1_found;
+    l2_bank     <= l1_bank;
+    l2_carrier  <= l1_carrier;
+    l2_slot     <= l1_slot;
+    l3_readable <= l2_readable;
+    l3_bank     <= l2_bank;
+    l3_addr     <= list_base[l2_bank][l2_carrier] + TableAddrW'(l2_slot);
+    l3_carrier  <= l2_carrier;
+    l3_class    <= l2_class;
+    l3_slot     <= l2_slot;
+    l4_readable <= l3_readable;
+    l4_bank     <= l3_bank;
+    l4_addr     <= l3_addr;
+    l4_carrier  <= l3_carrier;
+    l4_class    <= l3_class;
+    l4_slot     <= l3_slot;
+    lookup.rsp_burst <= l4_burst;
+  end
+
+  // NO_EPOCH records leave as side bursts; the lookup answers no hit.
+  logic             ne_valid;
+  logic             ne_ready;
+  logic [SideW-1:0] ne_data;
+  logic             ne_push;
+
+  assign ne_push = l4_record && !l4_mc_valid;
+
+  // in_ready is always high by the credit of req_ready.
+  /* verilator lint_off PINCONNECTEMPTY */
+  oc_fifo #(
+      .Width(SideW),
+      .Depth(NoEpochDepth)
+  ) u_no_epoch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ne_push),
+      .in_ready (),
+      .in_data  ({l4_carrier, l4_burst}),
+      .out_valid(ne_valid),
+      .out_ready(ne_ready),
+      .out_data (ne_data),
+      .count    (ne_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Bank ports: lookup reads, then lookup clears, then the sweep, then lists
+  // ---------------------------------------------------------------------------
+  logic [Banks-1:0] port_lookup_rd;
+  logic [Banks-1:0] port_lookup_wr;
+  logic [Banks-1:0] port_sweep_rd;
+  logic [Banks-1:0] port_list_wr;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      port_lookup_rd[b] = l3_valid && l3_readable && (l3_bank == BankW'(b));
+      port_lookup_wr[b] = l4_record && (l4_bank == BankW'(b));
+      port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b))
+                       && !port_lookup_rd[b] && !port_lookup_wr[b];
+      port_list_wr[b]   = wr_req && (wr_bank == BankW'(b))
+                       && !port_lookup_rd[b] && !port_lookup_wr[b]
+                       && !(sw_req && (sweep_bank == BankW'(b)));
+    end
+  end
+
+  assign sw_grant = |port_sweep_rd;
+  assign wr_grant = |port_list_wr;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic                  en;
+    logic                  we;
+    logic [TableAddrW-1:0] addr;
+    logic [    EntryW-1:0] wdata;
+
+    assign en    = rst_n && (port_lookup_rd[b] || port_lookup_wr[b] || port_sweep_rd[b]
+                          || port_list_wr[b]);
+    assign we    = port_lookup_wr[b] || port_list_wr[b];
+    assign addr  = port_lookup_rd[b] ? l3_addr
+                 : port_lookup_wr[b] ? l4_addr
+                 : port_sweep_rd[b]  ? sw_addr
+                 : wr_addr;
+    assign wdata = port_lookup_wr[b] ? '0 : wr_data;
+
+    oc_ram_1rw #(
+        .Depth(TableSlots),
+        .Width(EntryW)
+    ) u_table (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // A bank may not be swept while a list is written into it or a lookup of it
+  // is still in flight.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      bank_blocked[b] = (list_busy && (list_busy_bank == BankW'(b)))
+                     || (l2_valid && l2_found && (l2_bank == BankW'(b)))
+                     || (l3_valid && (l3_bank == BankW'(b)))
+                     || (l4_valid && (l4_bank == BankW'(b)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank and list state updates
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_used     <= '0;
+      bank_closing  <= '0;
+      list_present  <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        // Close when cur moves ahead of the bank's superframe (spec 5.2)
+        if (bank_used[b] && lookup.cur_valid && sf_ahead(lookup.cur_sf, bank_tag[b])) begin
+          bank_closing[b] <= 1'b1;
+        end
+      end
+      if (hdr_take) begin
+        bank_used[hdr_bank]                 <= 1'b1;
+        list_present[hdr_bank][hdr_carrier] <= 1'b1;
+      end
+      if (free_valid) begin
+        bank_used[free_bank]    <= 1'b0;
+        bank_closing[free_bank] <= 1'b0;
+        list_present[free_bank] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_take) begin
+      if (hdr_new) begin
+        bank_sf[hdr_bank]       <= hdr_sf;
+        bank_epoch[hdr_bank]    <= hdr_epoch;
+        bank_mc_valid[hdr_bank] <= hdr_mc_valid;
+        bank_mc[hdr_bank]       <= hdr_mc;
+      end
+      bank_total[hdr_bank]                <= hdr_total + TotalW'(class_slots(hdr_class));
+      bank_last[hdr_bank]                 <= hdr_carrier;
+      list_class[hdr_bank][hdr_carrier]   <= hdr_class;
+      list_base[hdr_bank][hdr_carrier]    <= hdr_base;
+      list_next[hdr_bank][hdr_carrier]    <= '0;
+    end
+    // The first slot not looked up moves on when it is looked up.
+    if (l2_valid && l2_found && l2_present && (l2_slot == list_next[l2_bank][l2_carrier])) begin
+      list_next[l2_bank][l2_carrier] <= l2_slot + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Side output: NO_EPOCH first, then LATE, then GAP of the close
+  // ---------------------------------------------------------------------------
+  logic load_side;
+
+  assign load_side   = !side.valid || side.ready;
+  assign ne_ready    = load_side;
+  assign late_ready  = load_side && !ne_valid;
+  assign sweep_ready = load_side && !ne_valid && !late_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      side.valid <= 1'b0;
+    end else if (load_side) begin
+      side.valid <= ne_valid || late_valid || sweep_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_side) begin
+      if (ne_valid) begin
+        {side.carrier, side.burst} <= ne_data;
+      end else if (late_valid) begin
+        side.carrier <= late_carrier;
+        side.burst   <= late_burst;
+      end else begin
+        side.carrier <= sweep_side_carrier;
+        side.burst   <= sweep_side_burst;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // References and counter events
+  // ---------------------------------------------------------------------------
+  // The take is in the cycle of the choice, so that a write to the chosen
+  // bank in that cycle is refused.
+  assign refs.take      = hdr_take && hdr_new && hdr_mc_valid;
+  assign refs.take_bank = hdr_mc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refs.release_ref  <= 1'b0;
+      refs.release_bank <= 1'b0;
+    end else begin
+      refs.release_ref  <= free_valid && free_mc_valid;
+      refs.release_bank <= free_mc;
+    end
+  end
+
+  always_comb begin
+    events.count                  = '0;
+    events.count[CountLists]      = ev_list;
+    events.count[CountListErrors] = ev_error;
+  end
+
+endmodule

@@ -1,0 +1,470 @@
+// =============================================================================
+// oc_demod_plan_list.sv : burst-list intake, checks and table writes
+// =============================================================================
+
+// Takes the lists of s_list (spec 6.2), checks them, and writes every slot of
+// an accepted list into its table bank: the record at its slot, an empty entry
+// at every slot without one. A record is taken in the cycle its slot is
+// written, so a lookup sees exactly the records taken before its window start.
+//
+// tready is low in reset, while a header is held (its superframe 18 or more
+// ahead of cur, or no bank free for a new superframe), while the slots below
+// the presented record are written empty, while the slots after the last
+// record are written empty, in a cycle where a lookup or the close sweep has
+// the bank's port, and while a LATE record waits for the side output.
+module oc_demod_plan_list
+  import oc_demod_pkg::*;
+#(
+    parameter  int unsigned Banks  = ListSuperframes,
+    localparam int unsigned BankW  = $clog2(Banks),
+    localparam int unsigned TotalW = TableAddrW + 1,
+    localparam int unsigned EntryW = 1 + TidW + ModcodW
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // List stream. Bits outside the header and record fields are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [        63:0] s_list_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [CarrierW-1:0] s_list_tdest,
+    input  logic                s_list_tlast,
+    input  logic                s_list_tvalid,
+    output logic                s_list_tready,
+
+    // Input superframe
+    input logic              cur_valid,
+    input logic [SfTagW-1:0] cur_sf,
+
+    // Table banks
+    input logic [Banks-1:0]               bank_used,
+    input logic [Banks-1:0]               bank_open,
+    input logic [Banks-1:0][  SfTagW-1:0] bank_tag,
+    input logic [Banks-1:0][  EpochW-1:0] bank_epoch,
+    input logic [Banks-1:0][  TotalW-1:0] bank_total,
+    input logic [Banks-1:0][CarrierW-1:0] bank_last,
+    input logic [Banks-1:0]               bank_mc_valid,
+    input logic [Banks-1:0]               bank_mc,
+
+    // MODCOD bank tags (spec 8.1)
+    input logic [1:0]             tag_valid,
+    input logic [1:0][EpochW-1:0] tag_first,
+
+    // Last window start of the carrier of the list in progress (spec 5.3)
+    output logic [CarrierW-1:0] list_carrier,
+    input  logic                lws_valid,
+    input  logic [  SfTagW-1:0] lws_sf,
+    input  logic [   SlotW-1:0] lws_slot,
+
+    // Header taken: the state to set for the bank and the carrier
+    output logic                  hdr_take,
+    output logic                  hdr_new,
+    output logic [     BankW-1:0] hdr_bank,
+    output logic [       SfW-1:0] hdr_sf,
+    output logic [    EpochW-1:0] hdr_epoch,
+    output logic                  hdr_mc_valid,
+    output logic                  hdr_mc,
+    output logic [  CarrierW-1:0] hdr_carrier,
+    output logic [    ClassW-1:0] hdr_class,
+    output logic [TableAddrW-1:0] hdr_base,
+    output logic [    TotalW-1:0] hdr_total,
+
+    // Table writes
+    output logic                  wr_req,
+    output logic [     BankW-1:0] wr_bank,
+    output logic [TableAddrW-1:0] wr_addr,
+    output logic [    EntryW-1:0] wr_data,
+    input  logic                  wr_grant,
+
+    // List in progress: its slots from busy_wp up are not written yet
+    output logic             busy,
+    output logic [BankW-1:0] busy_bank,
+    output logic [SlotW-1:0] busy_wp,
+
+    // LATE records, to the side output
+    output logic                late_valid,
+    input  logic                late_ready,
+    output logic [CarrierW-1:0] late_carrier,
+    output burst_t              late_burst,
+
+    // Counter events
+    output logic ev_list,
+    output logic ev_error
+);
+
+  // ---------------------------------------------------------------------------
+  // Beat fields (spec 6.2)
+  // ---------------------------------------------------------------------------
+  localparam logic [3:0] KindListHeader = 4'd1;
+  localparam logic [3:0] KindListRecord = 4'd2;
+  localparam logic [SfTagW-1:0] AheadHold = SfTagW'(ListSuperframes);
+  localparam logic [TotalW-1:0] TableEnd = TotalW'(TableSlots);
+
+  logic [       3:0] beat_kind;
+  logic [   SfW-1:0] beat_sf;
+  logic [EpochW-1:0] beat_epoch;
+  logic [ClassW-1:0] beat_class;
+  logic [       8:0] beat_records;
+  logic [  TidW-1:0] beat_tid;
+  logic [StartW-1:0] beat_start;
+  logic [ModcodW-1:0] beat_modcod;
+
+  assign beat_kind    = s_list_tdata[63:60];
+  assign beat_sf      = s_list_tdata[55:32];
+  assign beat_epoch   = s_list_tdata[31:24];
+  assign beat_class   = s_list_tdata[18:16];
+  assign beat_records = s_list_tdata[8:0];
+  assign beat_tid     = s_list_tdata[44:32];
+  assign beat_start   = s_list_tdata[24:16];
+  assign beat_modcod  = s_list_tdata[11:8];
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    StIdle,
+    StRecords,
+    StDrop,
+    StFill
+  } state_e;
+
+  state_e                  state;
+  logic                    drop_fill;  // the dropped beats belong to a taken list
+  logic [       BankW-1:0] in_bank;
+  logic [     SfW-1:0]     in_sf;
+  logic [  EpochW-1:0]     in_epoch;
+  logic                    in_mc;
+  logic [CarrierW-1:0]     in_carrier;
+  logic [  ClassW-1:0]     in_class;
+  logic [TableAddrW-1:0]   in_base;
+  logic [   SlotW-1:0]     in_slots;
+  logic [   SlotW-1:0]     in_wp;
+  logic [         8:0]     in_count;
+  logic [         8:0]     in_seen;
+  logic                    in_prev_valid;
+  logic [  StartW-1:0]     in_prev_start;
+
+  assign list_carrier = in_carrier;
+  assign busy         = (state == StRecords) || (state == StFill)
+                     || ((state == StDrop) && drop_fill);
+  assign busy_bank    = in_bank;
+  assign busy_wp      = in_wp;
+
+  // ---------------------------------------------------------------------------
+  // Header checks
+  // ---------------------------------------------------------------------------
+  logic [ SfTagW-1:0] sf_diff;
+  logic               hdr_kind_ok;
+  logic               hdr_behind;
+  logic               hdr_far;
+  logic [  Banks-1:0] hdr_match;
+  logic               hdr_found;
+  logic [  BankW-1:0] match_bank;
+  logic [  BankW-1:0] free_bank;
+  logic               any_free;
+  logic [  SlotW-1:0] hdr_slots;
+  logic               hdr_fits;
+  logic               hdr_order_ok;
+  logic               hdr_epoch_ok;
+
+  assign hdr_kind_ok = (beat_kind == KindListHeader) && (beat_class <= ClassW'(MaxClass));
+  assign sf_diff     = beat_sf[SfTagW-1:0] - cur_sf;
+  assign hdr_behind  = cur_valid && sf_diff[SfTagW-1];
+  assign hdr_far     = cur_valid && !sf_diff[SfTagW-1] && (sf_diff >= AheadHold);
+  assign hdr_slots   = class_slots(beat_class);
+
+  always_comb begin
+    hdr_match  = '0;
+    match_bank = '0;
+    free_bank  = '0;
+    for (int b = Banks - 1; b >= 0; b--) begin
+      hdr_match[b] = bank_open[b] && (bank_tag[b] == beat_sf[SfTagW-1:0]);
+      if (hdr_match[b]) begin
+        match_bank = BankW'(b);
+      end
+      if (!bank_used[b]) begin
+        free_bank = BankW'(b);
+      end
+    end
+  end
+
+  assign hdr_found    = |hdr_match;
+  assign any_free     = ~&bank_used;
+  assign hdr_total    = hdr_found ? bank_total[match_bank] : '0;
+  assign hdr_fits     = (hdr_total + TotalW'(hdr_slots)) <= TableEnd;
+  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[match_bank]);
+  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[match_bank]);
+
+  // MODCOD bank choice of spec 8.1, from the tags of this cycle
+  logic [1:0][EpochW-1:0] tag_dist;
+  logic [1:0]             tag_serves;
+  logic                   choice_valid;
+  logic                   choice;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      tag_dist[b]   = beat_epoch - tag_first[b];
+      tag_serves[b] = tag_valid[b] && !tag_dist[b][EpochW-1];
+    end
+    choice_valid = |tag_serves;
+    choice       = tag_serves[1] && (!tag_serves[0] || (tag_dist[1] < tag_dist[0]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record checks
+  // ---------------------------------------------------------------------------
+  logic [   SlotW-1:0] rec_slot;
+  logic [  StartW-1:0] class_mask;
+  logic                rec_kind_ok;
+  logic                rec_bad;
+  logic                rec_late;
+  logic [         8:0] seen_next;
+  logic                count_fault;
+  logic [ SfTagW-1:0]  lws_diff;
+
+  assign class_mask  = StartW'((1 << in_class) - 1);
+  assign rec_slot    = SlotW'(beat_start >> in_class);
+  assign rec_kind_ok = (beat_kind == KindListRecord);
+  assign rec_bad     = (beat_start >= StartW'(SlotsPerSf)) || ((beat_start & class_mask) != '0)
+                    || (in_prev_valid && (beat_start <= in_prev_start));
+  assign seen_next   = in_seen + 9'd1;
+  assign count_fault = s_list_tlast ? (seen_next != in_count) : (seen_next == in_count);
+
+  // The window of the slot has started when the carrier had a window start
+  // at this slot or later of the list's superframe, or in a later superframe.
+  assign lws_diff    = lws_sf - in_sf[SfTagW-1:0];
+  assign rec_late    = lws_valid && (((lws_diff == '0) && (lws_slot >= rec_slot))
+                                    || ((lws_diff != '0) && !lws_diff[SfTagW-1]));
+
+  // ---------------------------------------------------------------------------
+  // Beat handling
+  // ---------------------------------------------------------------------------
+  logic       take_beat;   // the presented beat is taken (tready)
+  logic       hdr_ok;      // the header passes and is taken into a bank
+  logic       rec_store;   // the record is taken at its slot
+  logic       late_push;
+  logic [1:0] errors;
+
+  always_comb begin
+    take_beat = 1'b0;
+    hdr_ok    = 1'b0;
+    rec_store = 1'b0;
+    late_push = 1'b0;
+    errors    = '0;
+    wr_req    = 1'b0;
+    wr_data   = '0;
+
+    case (state)
+      StIdle: begin
+        if (s_list_tvalid) begin
+          if (!hdr_kind_ok || hdr_behind) begin
+            take_beat = 1'b1;
+            errors    = 2'd1;
+          end else if (hdr_far || (!hdr_found && !any_free)) begin
+            take_beat = 1'b0;
+          end else if (!hdr_fits || !hdr_order_ok || !hdr_epoch_ok) begin
+            take_beat = 1'b1;
+            errors    = 2'd1;
+          end else begin
+            take_beat = 1'b1;
+            hdr_ok    = 1'b1;
+            // A record count that disagrees with TLAST at the header
+            if ((beat_records == '0) != s_list_tlast) begin
+              errors = 2'd1;
+            end
+          end
+        end
+      end
+
+      StRecords: begin
+        if (s_list_tvalid) begin
+          if (!rec_kind_ok) begin
+            take_beat = 1'b1;
+            errors    = 2'd1;
+          end else if (rec_bad) begin
+            take_beat = 1'b1;
+            errors    = 2'(1) + 2'(count_fault);
+          end else if (in_wp != rec_slot) begin
+            // Slots below the record are written empty first.
+            wr_req = 1'b1;
+          end else begin
+            wr_req  = !(rec_late && late_valid);
+            wr_data = rec_late ? '0 : {1'b1, beat_tid, beat_modcod};
+            if (wr_grant) begin
+              take_beat = 1'b1;
+              rec_store = 1'b1;
+              late_push = rec_late;
+              errors    = 2'(count_fault);
+            end
+          end
+        end
+      end
+
+      StDrop: begin
+        take_beat = 1'b1;
+      end
+
+      StFill: begin
+        wr_req = (in_wp < in_slots);
+      end
+
+      default: ;
+    endcase
+  end
+
+  assign s_list_tready = rst_n && take_beat;
+  assign wr_bank       = in_bank;
+  assign wr_addr       = in_base + TableAddrW'(in_wp);
+
+  // Header outputs: the taken list's bank and carrier state
+  assign hdr_take      = rst_n && s_list_tvalid && hdr_ok;
+  assign hdr_new       = !hdr_found;
+  assign hdr_bank      = hdr_found ? match_bank : free_bank;
+  assign hdr_sf        = beat_sf;
+  assign hdr_epoch     = beat_epoch;
+  assign hdr_mc_valid  = hdr_found ? bank_mc_valid[match_bank] : choice_valid;
+  assign hdr_mc        = hdr_found ? bank_mc[match_bank] : (choice_valid && choice);
+  assign hdr_carrier   = s_list_tdest;
+  assign hdr_class     = beat_class;
+  assign hdr_base      = TableAddrW'(hdr_total);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state         <= StIdle;
+      drop_fill     <= 1'b0;
+      in_bank       <= '0;
+      in_sf         <= '0;
+      in_epoch      <= '0;
+      in_mc         <= 1'b0;
+      in_carrier    <= '0;
+      in_class      <= '0;
+      in_base       <= '0;
+      in_slots      <= '0;
+      in_wp         <= '0;
+      in_count      <= '0;
+      in_seen       <= '0;
+      in_prev_valid <= 1'b0;
+      in_prev_start <= '0;
+    end else begin
+      case (state)
+        StIdle: begin
+          if (s_list_tvalid && take_beat) begin
+            if (hdr_ok) begin
+              in_bank       <= hdr_bank;
+              in_sf         <= beat_sf;
+              in_epoch      <= beat_epoch;
+              in_mc         <= hdr_mc;
+              in_carrier    <= s_list_tdest;
+              in_class      <= beat_class;
+              in_base       <= hdr_base;
+              in_slots      <= hdr_slots;
+              in_wp         <= '0;
+              in_count      <= beat_records;
+              in_seen       <= '0;
+              in_prev_valid <= 1'b0;
+              drop_fill     <= 1'b1;
+              if (s_list_tlast) begin
+                state <= StFill;
+              end else if (beat_records == '0) begin
+                state <= StDrop;
+              end else begin
+                state <= StRecords;
+              end
+            end else begin
+              drop_fill <= 1'b0;
+              if (!s_list_tlast) begin
+                state <= StDrop;
+              end
+            end
+          end
+        end
+
+        StRecords: begin
+          if (wr_req && wr_grant) begin
+            in_wp <= in_wp + 1'b1;
+          end
+          if (s_list_tvalid && take_beat) begin
+            if (rec_kind_ok) begin
+              in_seen <= seen_next;
+            end
+            if (rec_store) begin
+              in_prev_valid <= 1'b1;
+              in_prev_start <= beat_start;
+            end
+            if (s_list_tlast) begin
+              state <= StFill;
+            end else if (!rec_kind_ok || (seen_next == in_count)) begin
+              state <= StDrop;
+            end
+          end
+        end
+
+        StDrop: begin
+          if (s_list_tvalid && s_list_tlast) begin
+            state <= drop_fill ? StFill : StIdle;
+          end
+        end
+
+        StFill: begin
+          if (wr_req && wr_grant) begin
+            in_wp <= in_wp + 1'b1;
+          end
+          if (!wr_req) begin
+            state <= StIdle;
+          end
+        end
+
+        default: state <= StIdle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LATE records
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid   <= 1'b0;
+      late_carrier <= '0;
+      late_burst   <= '0;
+    end else if (late_push) begin
+      late_valid   <= 1'b1;
+      late_carrier <= in_carrier;
+      late_burst   <= '{
+          tid: beat_tid,
+          sf: in_sf,
+          start: beat_start,
+          modcod: beat_modcod,
+          epoch: in_epoch,
+          class_id: in_class,
+          bank: in_mc,
+          status: StatusLate
+      };
+    end else if (late_ready) begin
+      late_valid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter events
+  // ---------------------------------------------------------------------------
+  // A record can fail its own check and end its list's count in one beat;
+  // the second error is counted a cycle later.
+  logic [1:0] error_pending;
+  logic [2:0] error_total;
+
+  assign error_total = 3'(error_pending) + 3'(errors);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_pending <= '0;
+      ev_error      <= 1'b0;
+      ev_list       <= 1'b0;
+    end else begin
+      ev_error      <= (error_total != '0);
+      error_pending <= 2'((error_total != '0) ? error_total - 3'd1 : 3'd0);
+      ev_list       <= hdr_take;
+    end
+  end
+
+endmodule

@@ -1,0 +1,432 @@
+// =============================================================================
+// oc_demod_plan_tb.sv : burst plan unit testbench
+// =============================================================================
+
+// Directed cases of spec sections 5, 6.2 and 8.1. Every expected value below
+// is worked out from the specification (slots, bases, bank choice, statuses,
+// counts), not read back from the design.
+module oc_demod_plan_tb;
+  import oc_demod_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ports
+  // ---------------------------------------------------------------------------
+  logic                clk;
+  logic                rst_n;
+  logic [        63:0] tdata;
+  logic [CarrierW-1:0] tdest;
+  logic                tlast;
+  logic                tvalid;
+  logic                tready;
+
+  oc_demod_cfg_if    settings ();
+  oc_demod_lookup_if lookup ();
+  oc_demod_side_if   side ();
+  oc_demod_ref_if    refs ();
+  oc_demod_event_if  events ();
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  oc_demod_plan dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_list_tdata (tdata),
+      .s_list_tdest (tdest),
+      .s_list_tlast (tlast),
+      .s_list_tvalid(tvalid),
+      .s_list_tready(tready),
+      .settings     (settings.unit),
+      .lookup       (lookup.plan),
+      .side         (side.source),
+      .refs         (refs.source),
+      .events       (events.source)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int failures = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      failures++;
+      $error("FAILED: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [CarrierW-1:0] carrier;
+    burst_t              burst;
+  } side_t;
+
+  side_t side_q[$];
+  int    takes[2];
+  int    releases[2];
+  int    lists;
+  int    list_errors;
+  bit    side_stalls;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (side.valid && side.ready) begin
+        side_q.push_back('{carrier: side.carrier, burst: side.burst});
+      end
+      if (refs.take) takes[refs.take_bank]++;
+      if (refs.release_ref) releases[refs.release_bank]++;
+      lists       += int'(events.count[CountLists]);
+      list_errors += int'(events.count[CountListErrors]);
+    end
+  end
+
+  // The side output stalls one cycle in three when asked to.
+  int stall_phase = 0;
+  always @(negedge clk) begin
+    stall_phase = (stall_phase + 1) % 3;
+    side.ready  = !(side_stalls && stall_phase == 0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  function automatic logic [63:0] header(input int sf, input int epoch, input int class_id,
+                                         input int records);
+    logic [63:0] beat;
+    beat        = '0;
+    beat[63:60] = 4'd1;
+    beat[55:32] = 24'(sf);
+    beat[31:24] = 8'(epoch);
+    beat[18:16] = 3'(class_id);
+    beat[8:0]   = 9'(records);
+    return beat;
+  endfunction
+
+  function automatic logic [63:0] record(input int tid, input int start, input int modcod);
+    logic [63:0] beat;
+    beat        = '0;
+    beat[63:60] = 4'd2;
+    beat[44:32] = 13'(tid);
+    beat[24:16] = 9'(start);
+    beat[11:8]  = 4'(modcod);
+    return beat;
+  endfunction
+
+  task automatic send(input logic [63:0] data, input int carrier, input bit last);
+    @(negedge clk);
+    tvalid = 1'b1;
+    tdata  = data;
+    tdest  = CarrierW'(carrier);
+    tlast  = last;
+    do @(posedge clk); while (!tready);
+  endtask
+
+  task automatic idle();
+    @(negedge clk);
+    tvalid = 1'b0;
+  endtask
+
+  // A list: header, then the records given by tid, start and modcod
+  task automatic send_list(input int sf, input int epoch, input int class_id, input int carrier,
+                           input int count, input int tids[$], input int starts[$],
+                           input int modcods[$]);
+    send(header(sf, epoch, class_id, count), carrier, tids.size() == 0);
+    foreach (tids[i]) begin
+      send(record(tids[i], starts[i], modcods[i]), carrier, i == tids.size() - 1);
+    end
+    idle();
+  endtask
+
+  task automatic set_cur(input int sf);
+    @(negedge clk);
+    lookup.cur_valid = 1'b1;
+    lookup.cur_sf    = SfTagW'(sf);
+  endtask
+
+  task automatic do_lookup(input int sf, input int carrier, input int slot, output bit hit,
+                           output burst_t burst);
+    @(negedge clk);
+    lookup.req_valid   = 1'b1;
+    lookup.req_sf      = SfTagW'(sf);
+    lookup.req_carrier = CarrierW'(carrier);
+    lookup.req_slot    = SlotW'(slot);
+    do @(posedge clk); while (!lookup.req_ready);
+    @(negedge clk);
+    lookup.req_valid = 1'b0;
+    do @(posedge clk); while (!lookup.rsp_valid);
+    hit   = lookup.rsp_hit;
+    burst = lookup.rsp_burst;
+  endtask
+
+  task automatic do_info(input int sf, input int carrier, output bit present,
+                         output int class_id);
+    @(negedge clk);
+    lookup.info_valid   = 1'b1;
+    lookup.info_sf      = SfTagW'(sf);
+    lookup.info_carrier = CarrierW'(carrier);
+    @(negedge clk);
+    lookup.info_valid = 1'b0;
+    present  = lookup.info_present;
+    class_id = int'(lookup.info_class);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n                  = 1'b0;
+    tvalid                 = 1'b0;
+    lookup.cur_valid       = 1'b0;
+    lookup.info_valid      = 1'b0;
+    lookup.req_valid       = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!tready && !lookup.req_ready, "ready low in reset");
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected bursts
+  // ---------------------------------------------------------------------------
+  function automatic burst_t burst_of(input int tid, input int sf, input int start,
+                                      input int modcod, input int epoch, input int class_id,
+                                      input int bank, input status_e status);
+    burst_t burst;
+    burst.tid      = TidW'(tid);
+    burst.sf       = SfW'(sf);
+    burst.start    = StartW'(start);
+    burst.modcod   = ModcodW'(modcod);
+    burst.epoch    = EpochW'(epoch);
+    burst.class_id = ClassW'(class_id);
+    burst.bank     = 1'(bank);
+    burst.status   = status;
+    return burst;
+  endfunction
+
+  // The MODCOD bank field is only meaningful when a bank serves the epoch,
+  // so it is left out of NO_EPOCH comparisons.
+  task automatic expect_side(input int carrier, input burst_t want, input string what);
+    side_t got;
+    burst_t got_burst;
+    if (side_q.size() == 0) begin
+      check(0, $sformatf("%s: no side burst", what));
+      return;
+    end
+    got       = side_q.pop_front();
+    got_burst = got.burst;
+    if (want.status == StatusNoEpoch) begin
+      got_burst.bank = want.bank;
+    end
+    check(got.carrier == CarrierW'(carrier) && got_burst == want,
+          $sformatf("%s: side burst carrier %0d tid %0d start %0d status %0d, want carrier %0d tid %0d start %0d status %0d",
+                    what, got.carrier, got.burst.tid, got.burst.start, got.burst.status,
+                    carrier, want.tid, want.start, want.status));
+  endtask
+
+  task automatic wait_side(input int count, input int limit);
+    int waited = 0;
+    while (side_q.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    // Let a stray extra burst show up too.
+    wait_cycles(20);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  localparam int Sf5 = 24'h00_0105;
+  localparam int Sf6 = 24'h00_0106;
+  localparam int Sf7 = 24'h00_0107;
+
+  bit     hit;
+  bit     present;
+  int     class_id;
+  burst_t burst;
+
+  initial begin
+    settings.cfg           = '0;
+    settings.bank_valid    = 2'b11;
+    settings.bank_first[0] = 8'd0;
+    settings.bank_first[1] = 8'd5;
+    side_stalls            = 1'b0;
+    reset_dut();
+
+    // -------------------------------------------------------------------------
+    // Lists before the first beat: nothing is behind or held
+    // -------------------------------------------------------------------------
+    // Carrier 3, class 2: 80 slots at base 0. Epoch 7 is served by bank 0
+    // at distance 7 and bank 1 at distance 2: bank 1 is chosen (8.1).
+    send_list(Sf5, 7, 2, 3, 3, '{100, 101, 102}, '{0, 8, 12}, '{1, 2, 3});
+    wait_cycles(100);
+    check(lists == 1 && list_errors == 0, "first list taken without error");
+    check(takes[1] == 1 && takes[0] == 0, "first list takes MODCOD bank 1");
+
+    do_info(5, 3, present, class_id);
+    check(present && class_id == 2, "info: carrier 3 of sf 5 has a class-2 list");
+    do_info(5, 4, present, class_id);
+    check(!present, "info: carrier 4 of sf 5 has no list");
+    do_info(6, 3, present, class_id);
+    check(!present, "info: sf 6 has no list");
+
+    // Slot 2 is start 8: the record of tid 101.
+    do_lookup(5, 3, 2, hit, burst);
+    check(hit && burst == burst_of(101, Sf5, 8, 2, 7, 2, 1, StatusOk), "lookup of slot 2 hits tid 101");
+    // Slot 4 (start 16) has no record.
+    do_lookup(5, 3, 4, hit, burst);
+    check(!hit, "lookup of slot 4 misses");
+
+    // Carrier 2 is not above carrier 3; epoch 8 differs from 7.
+    send_list(Sf5, 7, 2, 2, 0, {}, {}, {});
+    send_list(Sf5, 8, 2, 9, 0, {}, {}, {});
+    wait_cycles(20);
+    check(lists == 1 && list_errors == 2, "lists out of carrier order or of another epoch dropped");
+
+    // Carrier 10, class 0: 320 slots at base 80. Start 320 is out of range,
+    // the second start 5 is not above the first, and the header announces 5
+    // records for 4 beats: three errors, two records stored (slots 5, 319).
+    send_list(Sf5, 7, 0, 10, 5, '{200, 201, 202, 203}, '{5, 320, 5, 319}, '{4, 4, 4, 5});
+    wait_cycles(400);
+    check(lists == 2 && list_errors == 5, "bad records and the count fault counted once each");
+    do_info(5, 10, present, class_id);
+    check(present && class_id == 0, "info: carrier 10 of sf 5 has a class-0 list");
+
+    // A header of a class above 5 is dropped with its beats.
+    send(header(Sf5, 7, 6, 1), 11, 1'b0);
+    send(record(1, 0, 0), 11, 1'b1);
+    idle();
+    wait_cycles(10);
+    check(lists == 2 && list_errors == 6, "class 6 header dropped with its beats");
+
+    // -------------------------------------------------------------------------
+    // LATE: carrier 12 has a window start at slot 10 before its list
+    // -------------------------------------------------------------------------
+    do_lookup(5, 12, 10, hit, burst);
+    check(!hit, "lookup of a carrier without list misses");
+    // Class 1: starts 2 and 20 are slots 1 and 10 (started), start 40 is
+    // slot 20 (not started).
+    send_list(Sf5, 7, 1, 12, 3, '{299, 300, 301}, '{2, 20, 40}, '{9, 10, 11});
+    wait_side(2, 200);
+    check(lists == 3 && list_errors == 6, "list with LATE records taken without error");
+    expect_side(12, burst_of(299, Sf5, 2, 9, 7, 1, 1, StatusLate), "LATE record of slot 1");
+    expect_side(12, burst_of(300, Sf5, 20, 10, 7, 1, 1, StatusLate), "LATE record of slot 10");
+    do_lookup(5, 12, 20, hit, burst);
+    check(hit && burst == burst_of(301, Sf5, 40, 11, 7, 1, 1, StatusOk), "lookup of slot 20 hits tid 301");
+
+    // -------------------------------------------------------------------------
+    // NO_EPOCH: epoch 200 is served by neither bank
+    // -------------------------------------------------------------------------
+    send_list(Sf6, 200, 5, 1, 2, '{400, 401}, '{0, 32}, '{7, 8});
+    wait_cycles(40);
+    check(lists == 4 && takes[0] == 0 && takes[1] == 1, "NO_EPOCH superframe takes no reference");
+    do_lookup(6, 1, 0, hit, burst);
+    check(!hit && burst.status == StatusNoEpoch, "lookup of a NO_EPOCH record answers no hit");
+    wait_side(1, 50);
+    expect_side(1, burst_of(400, Sf6, 0, 7, 200, 5, 0, StatusNoEpoch), "NO_EPOCH side burst");
+
+    // Both banks at distance 5: the tie goes to bank 0.
+    settings.bank_first[1] = 8'd5;
+    settings.bank_first[0] = 8'd5;
+    send_list(Sf7, 10, 5, 0, 0, {}, {}, {});
+    wait_cycles(20);
+    check(lists == 5 && takes[0] == 1, "tie between the banks chooses bank 0");
+    check(side_q.size() == 0, "no side burst before a close");
+
+    // -------------------------------------------------------------------------
+    // Close of sf 5 when cur moves to sf 6, with side output stalls
+    // -------------------------------------------------------------------------
+    side_stalls = 1'b1;
+    set_cur(5);
+    wait_cycles(50);
+    check(side_q.size() == 0, "cur at the bank's superframe closes nothing");
+    set_cur(6);
+    // Never looked up: carrier 3 slots 0 and 3, carrier 10 slots 5 and 319.
+    // Slot 2 of carrier 3 and slot 20 of carrier 12 were looked up; slots
+    // 1 and 10 of carrier 12 were LATE and never stored.
+    wait_side(4, 6000);
+    expect_side(3, burst_of(100, Sf5, 0, 1, 7, 2, 1, StatusGap), "GAP of carrier 3 slot 0");
+    expect_side(3, burst_of(102, Sf5, 12, 3, 7, 2, 1, StatusGap), "GAP of carrier 3 slot 3");
+    expect_side(10, burst_of(200, Sf5, 5, 4, 7, 0, 1, StatusGap), "GAP of carrier 10 slot 5");
+    expect_side(10, burst_of(203, Sf5, 319, 5, 7, 0, 1, StatusGap), "GAP of carrier 10 slot 319");
+    // The sweep goes on over carrier 12's 160 slots before the bank is freed.
+    wait_cycles(400);
+    check(side_q.size() == 0, "no other GAP burst from sf 5");
+    check(releases[1] == 1 && releases[0] == 0, "close of sf 5 releases MODCOD bank 1");
+    do_info(5, 3, present, class_id);
+    check(!present, "info: sf 5 closed");
+    do_lookup(5, 3, 10, hit, burst);
+    check(!hit, "lookup in a closed superframe misses");
+
+    // cur to sf 7 closes sf 6: slot 1 of carrier 1 (start 32) was never
+    // looked up.
+    set_cur(7);
+    wait_side(1, 6000);
+    expect_side(1, burst_of(401, Sf6, 32, 8, 200, 5, 0, StatusGap), "GAP of the NO_EPOCH superframe");
+    wait_cycles(100);
+    check(releases[1] == 1 && releases[0] == 0, "close of a NO_EPOCH superframe releases nothing");
+    side_stalls = 1'b0;
+
+    // -------------------------------------------------------------------------
+    // Behind and far lists
+    // -------------------------------------------------------------------------
+    send_list(Sf5, 7, 5, 4, 0, {}, {}, {});
+    wait_cycles(10);
+    check(lists == 5 && list_errors == 7, "list behind cur dropped");
+
+    // sf 25 is 18 ahead of cur 7: held until cur moves to 8.
+    fork
+      send_list(24'h00_0119, 10, 5, 0, 0, {}, {}, {});
+      begin
+        wait_cycles(100);
+        check(lists == 5, "list 18 ahead of cur held");
+        set_cur(8);
+      end
+    join
+    wait_cycles(20);
+    check(lists == 6 && takes[0] == 2, "held list taken once 17 ahead");
+
+    // -------------------------------------------------------------------------
+    // No free bank: 18 superframes taken before the first beat
+    // -------------------------------------------------------------------------
+    reset_dut();
+    lists = 0;
+    for (int sf = 100; sf < 118; sf++) begin
+      send_list(sf, 200, 5, 0, 0, {}, {}, {});
+    end
+    fork
+      send_list(118, 200, 5, 0, 0, {}, {}, {});
+      begin
+        wait_cycles(100);
+        check(lists == 18, "19th superframe held while no bank is free");
+        // cur 101 closes sf 100 only; sf 118 is then 17 ahead.
+        set_cur(101);
+      end
+    join
+    wait_cycles(50);
+    check(lists == 19, "19th superframe taken once a bank is freed");
+
+    wait_cycles(20);
+    if (failures == 0) begin
+      $display("PASS oc_demod_plan_tb");
+    end else begin
+      $display("FAIL oc_demod_plan_tb: %0d failed checks", failures);
+      $fatal(1, "oc_demod_plan_tb failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "FAIL oc_demod_plan_tb: watchdog");
+  end
+
+endmodule

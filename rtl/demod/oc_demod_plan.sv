@@ -220,6 +220,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   logic             info_found;
   logic [BankW-1:0] info_bank;
+  logic             info_hit;
 
   always_comb begin
     info_found = 1'b0;
@@ -232,14 +233,15 @@ module oc_demod_plan
     end
   end
 
+  assign info_hit = lookup.info_valid && info_found && list_present[info_bank][lookup.info_carrier];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup.info_present <= 1'b0;
       lookup.info_class   <= '0;
     end else begin
-      lookup.info_present <= lookup.info_valid && info_found
-                          && list_present[info_bank][lookup.info_carrier];
-      lookup.info_class   <= list_class[info_bank][lookup.info_carrier];
+      lookup.info_present <= info_hit;
+      lookup.info_class   <= info_hit ? list_class[info_bank][lookup.info_carrier] : '0;
     end
   end
 
@@ -268,6 +270,7 @@ module oc_demod_plan
   logic                    l2_present;
   logic [    ClassW-1:0]   l2_class;
   logic                    l2_unwritten;
+  logic                    l2_in_range;
   logic                    l2_readable;
 
   logic                    l3_valid;
@@ -318,8 +321,8 @@ module oc_demod_plan
   assign l2_class     = list_class[l2_bank][l2_carrier];
   assign l2_unwritten = list_busy && (list_busy_bank == l2_bank) && (list_carrier == l2_carrier)
                      && (l2_slot >= list_busy_wp);
-  assign l2_readable  = l2_valid && l2_found && l2_present
-                     && (l2_slot < class_slots(l2_class)) && !l2_unwritten;
+  assign l2_in_range  = l2_valid && l2_found && l2_present && (l2_slot < class_slots(l2_class));
+  assign l2_readable  = l2_in_range && !l2_unwritten;
 
   // Stage 4: the entry
   assign l4_entry    = bank_rdata[l4_bank];
@@ -382,7 +385,8 @@ module oc_demod_plan
     l4_carrier  <= l3_carrier;
     l4_class    <= l3_class;
     l4_slot     <= l3_slot;
-    lookup.rsp_burst <= l4_burst;
+    // The burst is 0 without a record; a NO_EPOCH record shows its status.
+    lookup.rsp_burst <= l4_record ? l4_burst : '0;
   end
 
   // NO_EPOCH records leave as side bursts; the lookup answers no hit.
@@ -515,7 +519,7 @@ module oc_demod_plan
       list_next[hdr_bank][hdr_carrier]    <= '0;
     end
     // The first slot not looked up moves on when it is looked up.
-    if (l2_valid && l2_found && l2_present && (l2_slot == list_next[l2_bank][l2_carrier])) begin
+    if (l2_in_range && (l2_slot == list_next[l2_bank][l2_carrier])) begin
       list_next[l2_bank][l2_carrier] <= l2_slot + 1'b1;
     end
   end

@@ -126,6 +126,10 @@ module oc_demod_plan_tb;
     tdest  = CarrierW'(carrier);
     tlast  = last;
     do @(posedge clk); while (!tready);
+    // Valid drops right after the edge that took the beat, so a gap before
+    // the next beat never offers this one again.
+    #1;
+    tvalid = 1'b0;
   endtask
 
   task automatic idle();
@@ -133,14 +137,22 @@ module oc_demod_plan_tb;
     tvalid = 1'b0;
   endtask
 
-  // A list: header, then the records given by tid, start and modcod
+  // A list: header, then the records given by tid, start and modcod (one at
+  // least)
   task automatic send_list(input int sf, input int epoch, input int class_id, input int carrier,
                            input int count, input int tids[$], input int starts[$],
                            input int modcods[$]);
-    send(header(sf, epoch, class_id, count), carrier, tids.size() == 0);
+    send(header(sf, epoch, class_id, count), carrier, 1'b0);
     foreach (tids[i]) begin
       send(record(tids[i], starts[i], modcods[i]), carrier, i == tids.size() - 1);
     end
+    idle();
+  endtask
+
+  // A list without records: its header alone, with TLAST
+  task automatic send_empty_list(input int sf, input int epoch, input int class_id,
+                                 input int carrier);
+    send(header(sf, epoch, class_id, 0), carrier, 1'b1);
     idle();
   endtask
 
@@ -242,6 +254,66 @@ module oc_demod_plan_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Concurrent list and lookups
+  // ---------------------------------------------------------------------------
+  localparam int ConcSlots = 40;
+
+  longint cycle = 0;
+  longint taken_at[ConcSlots];
+  longint looked_at[ConcSlots];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && tvalid && tready && tdata[63:60] == 4'd2 && tdest == 6'd5) begin
+      taken_at[int'(tdata[24:16]) / 8] = cycle;
+    end
+    if (rst_n && lookup.req_valid && lookup.req_ready && lookup.req_carrier == 6'd5) begin
+      looked_at[int'(lookup.req_slot)] = cycle;
+    end
+  end
+
+  task automatic concurrent_case();
+    bit     hits[ConcSlots];
+    burst_t bursts[ConcSlots];
+    int     late;
+    fork
+      begin
+        send(header(50, 3, 3, ConcSlots), 5, 1'b0);
+        for (int k = 0; k < ConcSlots; k++) begin
+          repeat ($urandom_range(0, 20)) @(negedge clk);
+          send(record(500 + k, 8 * k, k % 16), 5, k == ConcSlots - 1);
+        end
+        idle();
+      end
+      begin
+        for (int k = 0; k < ConcSlots; k++) begin
+          bit     hit_k;
+          burst_t burst_k;
+          repeat ($urandom_range(0, 8)) @(negedge clk);
+          do_lookup(50, 5, k, hit_k, burst_k);
+          hits[k]   = hit_k;
+          bursts[k] = burst_k;
+        end
+      end
+    join
+    wait_cycles(50);
+    late = 0;
+    for (int k = 0; k < ConcSlots; k++) begin
+      if (looked_at[k] < taken_at[k]) begin
+        late++;
+        check(!hits[k], $sformatf("slot %0d looked up before its record: no hit", k));
+        expect_side(5, burst_of(500 + k, 50, 8 * k, k % 16, 3, 3, 0, StatusLate),
+                    $sformatf("LATE record of slot %0d", k));
+      end else begin
+        check(hits[k] && bursts[k] == burst_of(500 + k, 50, 8 * k, k % 16, 3, 3, 0, StatusOk),
+              $sformatf("slot %0d looked up after its record: hit", k));
+      end
+    end
+    check(side_q.size() == 0, "no other side burst in the concurrent case");
+    $display("concurrent case: %0d of %0d records LATE", late, ConcSlots);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   localparam int Sf5 = 24'h00_0105;
@@ -286,8 +358,8 @@ module oc_demod_plan_tb;
     check(!hit, "lookup of slot 4 misses");
 
     // Carrier 2 is not above carrier 3; epoch 8 differs from 7.
-    send_list(Sf5, 7, 2, 2, 0, {}, {}, {});
-    send_list(Sf5, 8, 2, 9, 0, {}, {}, {});
+    send_empty_list(Sf5, 7, 2, 2);
+    send_empty_list(Sf5, 8, 2, 9);
     wait_cycles(20);
     check(lists == 1 && list_errors == 2, "lists out of carrier order or of another epoch dropped");
 
@@ -336,7 +408,7 @@ module oc_demod_plan_tb;
     // Both banks at distance 5: the tie goes to bank 0.
     settings.bank_first[1] = 8'd5;
     settings.bank_first[0] = 8'd5;
-    send_list(Sf7, 10, 5, 0, 0, {}, {}, {});
+    send_empty_list(Sf7, 10, 5, 0);
     wait_cycles(20);
     check(lists == 5 && takes[0] == 1, "tie between the banks chooses bank 0");
     check(side_q.size() == 0, "no side burst before a close");
@@ -378,13 +450,13 @@ module oc_demod_plan_tb;
     // -------------------------------------------------------------------------
     // Behind and far lists
     // -------------------------------------------------------------------------
-    send_list(Sf5, 7, 5, 4, 0, {}, {}, {});
+    send_empty_list(Sf5, 7, 5, 4);
     wait_cycles(10);
     check(lists == 5 && list_errors == 7, "list behind cur dropped");
 
     // sf 25 is 18 ahead of cur 7: held until cur moves to 8.
     fork
-      send_list(24'h00_0119, 10, 5, 0, 0, {}, {}, {});
+      send_empty_list(24'h00_0119, 10, 5, 0);
       begin
         wait_cycles(100);
         check(lists == 5, "list 18 ahead of cur held");
@@ -400,10 +472,10 @@ module oc_demod_plan_tb;
     reset_dut();
     lists = 0;
     for (int sf = 100; sf < 118; sf++) begin
-      send_list(sf, 200, 5, 0, 0, {}, {}, {});
+      send_empty_list(sf, 200, 5, 0);
     end
     fork
-      send_list(118, 200, 5, 0, 0, {}, {}, {});
+      send_empty_list(118, 200, 5, 0);
       begin
         wait_cycles(100);
         check(lists == 18, "19th superframe held while no bank is free");
@@ -413,6 +485,19 @@ module oc_demod_plan_tb;
     join
     wait_cycles(50);
     check(lists == 19, "19th superframe taken once a bank is freed");
+
+    // -------------------------------------------------------------------------
+    // Window starts while the list of the same carrier is taken
+    // -------------------------------------------------------------------------
+    // Carrier 5, class 3: 40 slots, a record at every slot. A record taken
+    // after the window start of its slot is LATE; one taken before it is
+    // found by the lookup (5.3). Both sides run with random gaps, and the
+    // expectation follows from the cycles in which each was taken.
+    reset_dut();
+    side_q.delete();
+    settings.bank_first[0] = 8'd0;
+    set_cur(50);
+    concurrent_case();
 
     wait_cycles(20);
     if (failures == 0) begin

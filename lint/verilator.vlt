@@ -25,3 +25,12 @@ lint_off -rule UNUSEDSIGNAL -file "*oc_burst_if.sv" -match "*'rsp'?27:13?*"
 
 // The sequencer does not act on the end of the CRA pass.
 lint_off -rule UNUSEDSIGNAL -file "*oc_plan_ctrl_if.sv" -match "*'cra_done'*"
+
+// -----------------------------------------------------------------------------
+// Burst demodulator output
+// -----------------------------------------------------------------------------
+// The skid and stage FIFOs of the output queue have room by construction,
+// which the checker asserts, and the report FIFO's count has no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'skid_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'stage_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'report_count'*"

@@ -61,16 +61,17 @@ module oc_demod_ingest
   logic [   BeatW-1:0] take_data;
   logic                sample_take;
 
+  // Ready follows the reset input itself, so that no beat is taken in reset
+  // and the first beat can be taken in the first cycle after it
+  assign s_sample_tready = rst_n;
   assign sample_take = s_sample_tvalid && s_sample_tready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_sample_tready <= 1'b0;
-      take_valid      <= 1'b0;
-      cur_valid       <= 1'b0;
+      take_valid <= 1'b0;
+      cur_valid  <= 1'b0;
     end else begin
-      s_sample_tready <= 1'b1;
-      take_valid      <= sample_take;
+      take_valid <= sample_take;
       if (sample_take) begin
         cur_valid <= 1'b1;
       end

@@ -102,17 +102,8 @@ module oc_demod_out
   logic        [OutCountW-1:0] occupancy;
   logic        [OutCountW-1:0] reserved;
   logic signed [  OutCountW:0] available;
-  logic                        enabled_q;
 
   assign available = signed'({1'b0, OutCountW'(OutDepth) - occupancy}) - signed'({1'b0, reserved});
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enabled_q <= 1'b0;
-    end else begin
-      enabled_q <= 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Side bursts
@@ -125,7 +116,7 @@ module oc_demod_out
   logic                       side_take;
   logic                       side_grant;
 
-  assign side.ready = enabled_q && (side_state == SideIdle) && (skid_count == '0) &&
+  assign side.ready = rst_n && (side_state == SideIdle) && (skid_count == '0) &&
       !open_group[side.carrier] && !reserve;
   assign side_take = side.valid && side.ready;
   assign side_grant = side_take && (available >= signed'(GroupReserve));

@@ -29,20 +29,11 @@ module oc_demod_ring
   // ---------------------------------------------------------------------------
   // The UW engine reads both parity banks of its pair, so the pipeline is
   // held off any bank of that pair.
-  logic ready_q;
   logic uw_take;
   logic track_take;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign uw_read.ready = ready_q;
-  assign track_read.ready = ready_q &&
+  assign uw_read.ready = rst_n;
+  assign track_read.ready = rst_n &&
       !(uw_read.valid && (uw_read.carrier[CarrierW-1:1] == track_read.carrier[CarrierW-1:1]));
 
   assign uw_take = uw_read.valid && uw_read.ready;

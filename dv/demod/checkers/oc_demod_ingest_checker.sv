@@ -1,0 +1,251 @@
+// =============================================================================
+// oc_demod_ingest_checker.sv : window state and region queue assertions
+// =============================================================================
+
+module oc_demod_ingest_checker
+  import oc_demod_pkg::*;
+#(
+    parameter int unsigned LookupW = $clog2(Carriers) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic s_sample_tready,
+
+    // Window state
+    input logic [Carriers-1:0] active,
+    input logic [Carriers-1:0] hit,
+    input logic [Carriers-1:0] storing,
+    input logic [Carriers-1:0] ended,
+    input logic [Carriers-1:0] region_sent,
+    input logic [Carriers-1:0] end_sent,
+    input logic [Carriers-1:0] busy,
+    input logic [  CountW-1:0] stored     [Carriers],
+    input logic [  CountW-1:0] base       [Carriers],
+    input logic [  CountW-1:0] tail       [Carriers],
+
+    // Beat decision
+    input logic                beat_carrier_valid,
+    input logic [CarrierW-1:0] beat_carrier,
+    input logic                start,
+    input logic                store,
+    input logic                answer_keep,
+    input logic [CarrierW-1:0] answer_carrier,
+
+    // Lookups
+    input logic [LookupW-1:0] lookup_head,
+    input logic [LookupW-1:0] lookup_issue,
+    input logic [LookupW-1:0] lookup_tail,
+    input logic               rsp_valid,
+
+    // Region queue
+    input logic                push,
+    input logic [CarrierW-1:0] push_carrier,
+    input logic [  ClassW-1:0] push_class,
+    input logic                pop,
+    input logic [CarrierW-1:0] pop_carrier,
+    input logic                region_valid,
+    input logic                region_ready,
+    input logic [  ClassW-1:0] pop_class,
+    input logic                done,
+    input logic [CarrierW-1:0] done_carrier,
+
+    // Window ends
+    input logic                end_valid,
+    input logic [CarrierW-1:0] end_carrier
+);
+
+  localparam logic [CountW-1:0] RingFull = CountW'(RingDepth);
+
+  // ---------------------------------------------------------------------------
+  // Sample port
+  // ---------------------------------------------------------------------------
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) s_sample_tready == rst_n)
+  else $error("%m: sample ready is low out of reset or high in reset");
+
+  // ---------------------------------------------------------------------------
+  // Window state and ring occupancy
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < Carriers; c++) begin : g_carrier
+    a_storing_active :
+    assert property (@(posedge clk) disable iff (!rst_n) storing[c] |-> active[c])
+    else $error("%m: carrier %0d stores beats without a window", c);
+
+    a_ended_not_storing :
+    assert property (@(posedge clk) disable iff (!rst_n) ended[c] && active[c] |-> !storing[c])
+    else $error("%m: carrier %0d stores beats after its window ended", c);
+
+    a_sent_after_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[c] && (region_sent[c] || end_sent[c]) |-> hit[c])
+    else $error("%m: carrier %0d sent its region or end before its burst was known", c);
+
+    a_end_after_ended :
+    assert property (@(posedge clk) disable iff (!rst_n) active[c] && end_sent[c] |-> ended[c])
+    else $error("%m: carrier %0d sent its end before the window ended", c);
+
+    a_occupancy_tail :
+    assert property (@(posedge clk) disable iff (!rst_n) CountW'(stored[c] - tail[c]) <= RingFull)
+    else
+      $error(
+          "%m: carrier %0d ring holds %0d beats past the pipeline",
+          c,
+          $sampled(
+              CountW'(stored[c] - tail[c])
+          )
+      );
+
+    a_occupancy_region :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[c] |-> CountW'(stored[c] - base[c]) <= RingFull)
+    else
+      $error(
+          "%m: carrier %0d ring holds %0d beats past its UW region",
+          c,
+          $sampled(
+              CountW'(stored[c] - base[c])
+          )
+      );
+  end
+
+  a_store_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store |-> beat_carrier_valid && (start || storing[beat_carrier]))
+  else $error("%m: beat stored outside a window");
+
+  // ---------------------------------------------------------------------------
+  // One region and one end per kept window
+  // ---------------------------------------------------------------------------
+  logic [Carriers-1:0] kept;
+  logic [Carriers-1:0] pushed;
+  logic [Carriers-1:0] closed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept   <= '0;
+      pushed <= '0;
+      closed <= '0;
+    end else begin
+      if (start) begin
+        kept[beat_carrier]   <= 1'b0;
+        pushed[beat_carrier] <= 1'b0;
+        closed[beat_carrier] <= 1'b0;
+      end
+      if (answer_keep) begin
+        kept[answer_carrier] <= 1'b1;
+      end
+      if (push) begin
+        pushed[push_carrier] <= 1'b1;
+      end
+      if (end_valid) begin
+        closed[end_carrier] <= 1'b1;
+      end
+    end
+  end
+
+  a_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !pushed[push_carrier])
+  else $error("%m: second region of one window, carrier %0d", $sampled(push_carrier));
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !closed[end_carrier])
+  else $error("%m: second end of one window, carrier %0d", $sampled(end_carrier));
+
+  a_push_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> kept[push_carrier])
+  else $error("%m: region of a window without a burst, carrier %0d", $sampled(push_carrier));
+
+  a_end_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> kept[end_carrier])
+  else $error("%m: end of a window without a burst, carrier %0d", $sampled(end_carrier));
+
+  a_finished_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && kept[beat_carrier] |-> pushed[beat_carrier] && closed[beat_carrier])
+  else
+    $error(
+        "%m: carrier %0d starts a window before the last one sent its region and end",
+        $sampled(
+            beat_carrier
+        )
+    );
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy[done_carrier])
+  else $error("%m: UW engine done for carrier %0d without a region", $sampled(done_carrier));
+
+  // ---------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------
+  a_lookup_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      LookupW'(lookup_issue - lookup_head) <= LookupW'(lookup_tail - lookup_head) &&
+      LookupW'(lookup_tail - lookup_head) <= LookupW'(Carriers))
+  else $error("%m: lookup pointers out of order");
+
+  a_answer_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_head != lookup_issue)
+  else $error("%m: lookup answer without a request");
+
+  // ---------------------------------------------------------------------------
+  // Region queue order
+  // ---------------------------------------------------------------------------
+  logic        [Carriers-1:0] queued;
+  logic        [  ClassW-1:0] queued_class[Carriers];
+  int unsigned                queued_seq  [Carriers];
+  int unsigned                seq;
+  logic                       order_fault;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      seq    <= 0;
+    end else begin
+      if (pop) begin
+        queued[pop_carrier] <= 1'b0;
+      end
+      if (push) begin
+        queued[push_carrier]       <= 1'b1;
+        queued_class[push_carrier] <= push_class;
+        queued_seq[push_carrier]   <= seq;
+        seq                        <= seq + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    order_fault = 1'b0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (queued[c] && (queued_class[c] < queued_class[pop_carrier])) begin
+        order_fault = 1'b1;
+      end
+      if (queued[c] && (queued_class[c] == queued_class[pop_carrier]) &&
+          (queued_seq[c] < queued_seq[pop_carrier])) begin
+        order_fault = 1'b1;
+      end
+    end
+  end
+
+  a_push_new :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !queued[push_carrier])
+  else $error("%m: carrier %0d queued twice", $sampled(push_carrier));
+
+  a_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> queued[pop_carrier] && (queued_class[pop_carrier] == pop_class))
+  else $error("%m: region of carrier %0d served but not queued", $sampled(pop_carrier));
+
+  a_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !order_fault)
+  else
+    $error(
+        "%m: region of carrier %0d served ahead of a faster or older one", $sampled(pop_carrier)
+    );
+
+  a_queue_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queued != '0) && (!region_valid || region_ready) |-> pop)
+  else $error("%m: region queue holds a region but does not serve it");
+
+endmodule

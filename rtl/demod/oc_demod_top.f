@@ -42,8 +42,13 @@ rtl/demod/oc_demod_plan.sv
 rtl/demod/oc_demod_ingest.sv
 rtl/demod/oc_demod_ring.sv
 rtl/demod/oc_demod_uw_corr.sv
+rtl/demod/oc_demod_uw_scan.sv
+rtl/demod/oc_demod_uw_div.sv
+rtl/demod/oc_demod_uw_back.sv
 rtl/demod/oc_demod_uw.sv
 rtl/demod/oc_demod_track_select.sv
+rtl/demod/oc_demod_track_symbol.sv
+rtl/demod/oc_demod_track_loop.sv
 rtl/demod/oc_demod_track.sv
 rtl/demod/oc_demod_demap.sv
 rtl/demod/oc_demod_out.sv

@@ -183,7 +183,7 @@ module oc_demod_top
   oc_demod_uw u_uw (
       .clk     (clk),
       .rst_n   (rst_n),
-      .settings(settings),
+      .cfg     (settings),
       .region  (region),
       .ring    (uw_read),
       .estimate(estimate)
@@ -195,7 +195,7 @@ module oc_demod_top
   oc_demod_track u_track (
       .clk      (clk),
       .rst_n    (rst_n),
-      .settings (settings),
+      .cfg      (settings),
       .estimate (estimate),
       .window   (window),
       .ring     (track_read),
@@ -205,11 +205,11 @@ module oc_demod_top
   );
 
   oc_demod_demap u_demap (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .modcod (modcod),
-      .symbols(symbols),
-      .beats  (beats)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .sink  (symbols),
+      .modcod(modcod),
+      .source(beats)
   );
 
   // ---------------------------------------------------------------------------

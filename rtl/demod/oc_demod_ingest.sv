@@ -5,7 +5,7 @@
 module oc_demod_ingest
   import oc_demod_pkg::*;
 #(
-    localparam int unsigned Classes = MaxClass + 1,
+    localparam int unsigned Lists   = 2 ** ClassW,
     localparam int unsigned LookupW = $clog2(Carriers) + 1
 ) (
     input logic clk,
@@ -501,10 +501,12 @@ module oc_demod_ingest
   // Region queue
   // ---------------------------------------------------------------------------
   // One linked list per class through a next pointer per carrier. The
-  // fastest class is served first, each list in push order.
-  logic [Classes-1:0] list_any;
-  logic [CarrierW-1:0] list_head[Classes];
-  logic [CarrierW-1:0] list_tail[Classes];
+  // fastest class is served first, each list in push order. Every class
+  // code has a list, so that no class read from the table can index past
+  // the last one.
+  logic [Lists-1:0] list_any;
+  logic [CarrierW-1:0] list_head[Lists];
+  logic [CarrierW-1:0] list_tail[Lists];
   logic [CarrierW-1:0] next_carrier[Carriers];
   logic [ClassW-1:0] push_class;
 
@@ -513,7 +515,7 @@ module oc_demod_ingest
   always_comb begin
     pop_any   = 1'b0;
     pop_class = '0;
-    for (int k = Classes - 1; k >= 0; k--) begin
+    for (int k = Lists - 1; k >= 0; k--) begin
       if (list_any[k]) begin
         pop_any   = 1'b1;
         pop_class = ClassW'(k);
@@ -528,7 +530,7 @@ module oc_demod_ingest
     if (!rst_n) begin
       list_any <= '0;
     end else begin
-      for (int k = 0; k < Classes; k++) begin
+      for (int k = 0; k < Lists; k++) begin
         logic push_here;
         logic pop_here;
         logic last;

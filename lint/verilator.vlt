@@ -39,3 +39,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/demod/oc_demod_pkg.sv"
 // pipeline's start, gain and gain shift.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'burst'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'estimate'*"
+
+// The skid and stage FIFOs of the output queue have room by construction,
+// which the checker asserts, and the report FIFO's count has no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'skid_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'stage_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'report_count'*"

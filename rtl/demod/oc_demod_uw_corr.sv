@@ -1,0 +1,310 @@
+// =============================================================================
+// oc_demod_uw_corr.sv : UW correlator and energy accumulators
+// =============================================================================
+
+module oc_demod_uw_corr
+  import oc_demod_pkg::*;
+  import oc_demod_uw_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic       [         127:0] uw,
+    input  logic                        in_valid,
+    input  logic       [     BeatW-1:0] in_data,
+    input  logic       [     BeatW-1:0] in_data_next,
+    input  logic       [    IndexW-1:0] in_index,
+    input  logic                        in_final,
+    input  logic       [   WindowW-1:0] in_window,
+    input  logic       [ThresholdW-1:0] in_threshold,
+    output logic                        load,
+    output logic       [   WindowW-1:0] load_window,
+    output logic       [ThresholdW-1:0] load_threshold,
+    output candidate_t [Candidates-1:0] sums
+);
+
+  // Candidate pairs 2q and 2q + 1 use the same UW symbols
+  localparam int unsigned Pairs = Candidates / 2 + 1;
+  localparam int unsigned LineLength = Pairs + 1;
+  localparam int unsigned UwIndexW = 8;
+
+  typedef logic signed [SampleW-1:0] sample_t;
+  typedef logic signed [TermW-1:0] term_t;
+  typedef logic [SquareW-1:0] square_t;
+  typedef logic [PowerW-1:0] power_t;
+  typedef logic [PowerW:0] pair_power_t;
+  typedef logic signed [UwIndexW-1:0] symbol_t;
+
+  // Sums and differences of one sample, from which every UW rotation is picked
+  typedef struct packed {
+    term_t plus;
+    term_t minus;
+    term_t plus_negated;
+    term_t minus_negated;
+  } rotation_t;
+
+  typedef struct packed {
+    logic                  first;
+    logic                  final_beat;
+    logic [WindowW-1:0]    window;
+    logic [ThresholdW-1:0] threshold;
+  } tag_t;
+
+  // UW symbols k0 and k1 = k0 + 1 seen by a candidate pair in one cycle
+  typedef struct packed {
+    logic       valid_early;
+    logic       valid_late;
+    logic [1:0] segment_early;
+    logic [1:0] segment_late;
+  } span_t;
+
+  // ---------------------------------------------------------------------------
+  // Response register
+  // ---------------------------------------------------------------------------
+  // Samples 4j to 4j + 3 of the region
+  logic    response_valid;
+  sample_t response_re [4];
+  sample_t response_im [4];
+  tag_t    response_tag;
+  logic [IndexW-1:0] response_index;
+
+  always_ff @(posedge clk) begin
+    response_re[0] <= in_data[0+:SampleW];
+    response_im[0] <= in_data[SampleW+:SampleW];
+    response_re[1] <= in_data[2*SampleW+:SampleW];
+    response_im[1] <= in_data[3*SampleW+:SampleW];
+    response_re[2] <= in_data_next[0+:SampleW];
+    response_im[2] <= in_data_next[SampleW+:SampleW];
+    response_re[3] <= in_data_next[2*SampleW+:SampleW];
+    response_im[3] <= in_data_next[3*SampleW+:SampleW];
+    response_index <= in_index;
+    response_tag <= '{
+        first: (in_index == '0),
+        final_beat: in_final,
+        window: in_window,
+        threshold: in_threshold
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // Squares
+  // ---------------------------------------------------------------------------
+  logic    square_valid;
+  sample_t square_re_sample[4];
+  sample_t square_im_sample[4];
+  square_t square_re [4];
+  square_t square_im [4];
+  tag_t    square_tag;
+  logic [IndexW-1:0] square_index;
+
+  always_ff @(posedge clk) begin
+    for (int sample = 0; sample < 4; sample ++) begin
+      square_re[sample]        <= square_t'(response_re[sample] * response_re[sample]);
+      square_im[sample]        <= square_t'(response_im[sample] * response_im[sample]);
+      square_re_sample[sample] <= response_re[sample];
+      square_im_sample[sample] <= response_im[sample];
+    end
+    square_tag   <= response_tag;
+    square_index <= response_index;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sample powers
+  // ---------------------------------------------------------------------------
+  logic    power_valid;
+  sample_t power_re_sample[4];
+  sample_t power_im_sample[4];
+  power_t  power [4];
+  tag_t    power_tag;
+  logic [IndexW-1:0] power_index;
+
+  always_ff @(posedge clk) begin
+    for (int sample = 0; sample < 4; sample ++) begin
+      power[sample]           <= power_t'(square_re[sample]) + power_t'(square_im[sample]);
+      power_re_sample[sample] <= square_re_sample[sample];
+      power_im_sample[sample] <= square_im_sample[sample];
+    end
+    power_tag   <= square_tag;
+    power_index <= square_index;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Terms and UW line
+  // ---------------------------------------------------------------------------
+  logic                              term_valid;
+  rotation_t                         rotation   [4];
+  power_t                            term_power [4];
+  pair_power_t                       pair_power [2];
+  tag_t                              term_tag;
+  span_t       [     Pairs-1:0]      span;
+  logic        [LineLength-1:0][1:0] line;
+  logic        [           3:0]      uw_next;
+
+  // UW symbols 2j and 2j + 1 enter the line, two per beat pair
+  assign uw_next = uw[4*power_index[4:0]+:4];
+
+  always_ff @(posedge clk) begin
+    for (int sample = 0; sample < 4; sample ++) begin
+      rotation[sample].plus <= term_t'(power_re_sample[sample]) + term_t'(power_im_sample[sample]);
+      rotation[sample].minus <= term_t'(power_im_sample[sample]) - term_t'(power_re_sample[sample]);
+      rotation[sample].plus_negated <=
+          -term_t'(power_re_sample[sample]) - term_t'(power_im_sample[sample]);
+      rotation[sample].minus_negated <=
+          term_t'(power_re_sample[sample]) - term_t'(power_im_sample[sample]);
+      term_power[sample] <= power[sample];
+    end
+    pair_power[0] <= pair_power_t'(power[0]) + pair_power_t'(power[2]);
+    pair_power[1] <= pair_power_t'(power[1]) + pair_power_t'(power[3]);
+    term_tag      <= power_tag;
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid) begin
+      line <= {line[LineLength-3:0], uw_next[1:0], uw_next[3:2]};
+    end
+  end
+
+  for (genvar q = 0; q < Pairs; q++) begin : g_span
+    symbol_t early;
+    symbol_t late;
+
+    assign early = symbol_t'({power_index, 1'b0}) - symbol_t'(q);
+    assign late  = early + symbol_t'(1);
+
+    always_ff @(posedge clk) begin
+      span[q] <= '{
+          valid_early: (early >= 0) && (early < symbol_t'(UwSymbols)),
+          valid_late: (late >= 0) && (late < symbol_t'(UwSymbols)),
+          segment_early: early[5:4],
+          segment_late: late[5:4]
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  // r conj(u) with u = (1 - 2 b0) + j (1 - 2 b1), index {b0, b1}
+  function automatic corr_t rotate(input rotation_t value, input logic [1:0] symbol);
+    corr_t result;
+    unique case ({
+      symbol[0], symbol[1]
+    })
+      2'b00: begin
+        result.re = CorrW'(value.plus);
+        result.im = CorrW'(value.minus);
+      end
+      2'b01: begin
+        result.re = CorrW'(value.minus_negated);
+        result.im = CorrW'(value.plus);
+      end
+      2'b10: begin
+        result.re = CorrW'(value.minus);
+        result.im = CorrW'(value.plus_negated);
+      end
+      default: begin
+        result.re = CorrW'(value.plus_negated);
+        result.im = CorrW'(value.minus_negated);
+      end
+    endcase
+    return result;
+  endfunction
+
+  for (genvar p = 0; p < Candidates; p++) begin : g_candidate
+    localparam int unsigned Pair = p / 2;
+    localparam int unsigned Parity = p % 2;
+
+    logic        [EnergyW-1:0] energy;
+    corr_t                     early_term;
+    corr_t                     late_term;
+    logic signed [    TermW:0] both_re;
+    logic signed [    TermW:0] both_im;
+    logic        [   PowerW:0] energy_add;
+    span_t                     this_span;
+
+    assign this_span  = span[Pair];
+
+
+    assign early_term = rotate(rotation[Parity], line[Pair+1]);
+    assign late_term  = rotate(rotation[Parity+2], line[Pair]);
+    assign both_re    = (TermW + 1)'(early_term.re) + (TermW + 1)'(late_term.re);
+    assign both_im    = (TermW + 1)'(early_term.im) + (TermW + 1)'(late_term.im);
+
+    always_comb begin
+      unique case ({
+        this_span.valid_early, this_span.valid_late
+      })
+        2'b11:   energy_add = pair_power[Parity];
+        2'b10:   energy_add = (PowerW + 1)'(term_power[Parity]);
+        2'b01:   energy_add = (PowerW + 1)'(term_power[Parity+2]);
+        default: energy_add = '0;
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      if (term_valid) begin
+        energy <= (term_tag.first ? '0 : energy) + EnergyW'(energy_add);
+      end
+    end
+
+    assign sums[p].energy = energy;
+
+    for (genvar s = 0; s < Segments; s++) begin : g_segment
+      logic  early_here;
+      logic  late_here;
+      corr_t add;
+      corr_t sum;
+
+      assign early_here = this_span.valid_early && (this_span.segment_early == 2'(s));
+      assign late_here  = this_span.valid_late && (this_span.segment_late == 2'(s));
+
+      always_comb begin
+        if (early_here && late_here) begin
+          add.re = CorrW'(both_re);
+          add.im = CorrW'(both_im);
+        end else if (early_here) begin
+          add = early_term;
+        end else if (late_here) begin
+          add = late_term;
+        end else begin
+          add = '0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (term_valid) begin
+          sum.re <= (term_tag.first ? '0 : sum.re) + add.re;
+          sum.im <= (term_tag.first ? '0 : sum.im) + add.im;
+        end
+      end
+
+      assign sums[p].corr[s] = sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region end
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+      square_valid   <= 1'b0;
+      power_valid    <= 1'b0;
+      term_valid     <= 1'b0;
+      load           <= 1'b0;
+    end else begin
+      response_valid <= in_valid;
+      square_valid   <= response_valid;
+      power_valid    <= square_valid;
+      term_valid     <= power_valid;
+      load           <= term_valid && term_tag.final_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_valid && term_tag.final_beat) begin
+      load_window    <= term_tag.window;
+      load_threshold <= term_tag.threshold;
+    end
+  end
+
+endmodule

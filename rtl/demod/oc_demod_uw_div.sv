@@ -1,0 +1,135 @@
+// =============================================================================
+// oc_demod_uw_div.sv : parabolic timing fraction by restoring division
+// =============================================================================
+
+module oc_demod_uw_div
+  import oc_demod_uw_pkg::*;
+#(
+    parameter int unsigned TagW = 1
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  logic        [MetricW-1:0] in_best,
+    input  logic        [MetricW-1:0] in_before,
+    input  logic        [MetricW-1:0] in_after,
+    input  logic                      in_edge,
+    input  logic        [   TagW-1:0] in_tag,
+    output logic                      out_valid,
+    output logic signed [    MuW-1:0] out_mu,
+    output logic        [   TagW-1:0] out_tag
+);
+
+  // mu = sign(N) floor((16 |N| + Q) / (2 Q)) is at most 8, so four quotient
+  // bits are developed, one per stage.
+  localparam int unsigned QuotientBits = 4;
+  localparam int unsigned CurveW = MetricW + 2;
+  localparam int unsigned RemainderW = MetricW + 5;
+  localparam int unsigned Stages = QuotientBits + 4;
+
+  typedef logic [CurveW-1:0] curve_t;
+  typedef logic [RemainderW-1:0] remainder_t;
+
+  logic        [ Stages-1:0] valid;
+
+  // ---------------------------------------------------------------------------
+  // Slope and curvature
+  // ---------------------------------------------------------------------------
+  logic signed [ CurveW-1:0] slope;
+  curve_t                    rise;
+  logic        [MetricW-1:0] after_1;
+  logic                      edge_1;
+  logic        [   TagW-1:0] tag_1;
+
+  always_ff @(posedge clk) begin
+    slope   <= $signed(CurveW'(in_after)) - $signed(CurveW'(in_before));
+    rise    <= {1'b0, in_best, 1'b0} - CurveW'(in_before);
+    after_1 <= in_after;
+    edge_1  <= in_edge;
+    tag_1   <= in_tag;
+  end
+
+  curve_t            curvature;
+  curve_t            slope_magnitude;
+  logic              negative_2;
+  logic              edge_2;
+  logic   [TagW-1:0] tag_2;
+
+  always_ff @(posedge clk) begin
+    curvature       <= rise - CurveW'(after_1);
+    slope_magnitude <= slope[CurveW-1] ? curve_t'(-slope) : curve_t'(slope);
+    negative_2      <= slope[CurveW-1];
+    edge_2          <= edge_1;
+    tag_2           <= tag_1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quotient bits
+  // ---------------------------------------------------------------------------
+  remainder_t                    remainder[QuotientBits+1];
+  remainder_t                    divisor  [QuotientBits+1];
+  logic       [QuotientBits-1:0] quotient [QuotientBits+1];
+  logic                          negative [QuotientBits+1];
+  logic                          edge_run [QuotientBits+1];
+  logic       [        TagW-1:0] tag_run  [QuotientBits+1];
+
+  always_ff @(posedge clk) begin
+    remainder[0] <= remainder_t'({slope_magnitude, 4'b0}) + remainder_t'(curvature);
+    divisor[0]   <= remainder_t'({curvature, 1'b0});
+    quotient[0]  <= '0;
+    negative[0]  <= negative_2;
+    edge_run[0]  <= edge_2;
+    tag_run[0]   <= tag_2;
+  end
+
+  for (genvar step = 0; step < QuotientBits; step++) begin : g_step
+    localparam int unsigned Weight = QuotientBits - 1 - step;
+
+    logic [RemainderW:0] trial;
+
+    assign trial = {1'b0, remainder[step]} - {1'b0, divisor[step] << Weight};
+
+    always_ff @(posedge clk) begin
+      if (!trial[RemainderW]) begin
+        remainder[step+1] <= trial[RemainderW-1:0];
+        quotient[step+1]  <= quotient[step] | QuotientBits'(1 << Weight);
+      end else begin
+        remainder[step+1] <= remainder[step];
+        quotient[step+1]  <= quotient[step];
+      end
+      divisor[step+1]  <= divisor[step];
+      negative[step+1] <= negative[step];
+      edge_run[step+1] <= edge_run[step];
+      tag_run[step+1]  <= tag_run[step];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sign
+  // ---------------------------------------------------------------------------
+  logic signed [MuW-1:0] magnitude;
+
+  assign magnitude = $signed(MuW'(quotient[QuotientBits]));
+
+  always_ff @(posedge clk) begin
+    if (edge_run[QuotientBits]) begin
+      out_mu <= '0;
+    end else if (negative[QuotientBits]) begin
+      out_mu <= -magnitude;
+    end else begin
+      out_mu <= magnitude;
+    end
+    out_tag <= tag_run[QuotientBits];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[Stages-2:0], in_valid};
+    end
+  end
+
+  assign out_valid = valid[Stages-1];
+
+endmodule

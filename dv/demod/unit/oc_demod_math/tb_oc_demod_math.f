@@ -1,3 +1,4 @@
++incdir+dv/demod/tb
 rtl/demod/oc_demod_tables_pkg.sv
 rtl/demod/oc_demod_cordic.sv
 rtl/demod/oc_demod_log2db.sv

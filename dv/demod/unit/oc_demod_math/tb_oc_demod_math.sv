@@ -14,74 +14,26 @@ module tb_oc_demod_math;
   always #1 clk = ~clk;
 
   // ---------------------------------------------------------------------------
-  // Reference from the fixed-point steps
+  // Reference
   // ---------------------------------------------------------------------------
+  `include "oc_demod_ref_dsp.svh"
+
   typedef struct {
     longint angle;
     longint magnitude;
     longint shift;
   } polar_t;
 
-  function automatic int bit_length(longint unsigned value);
-    int length = 0;
-    while (value != 0) begin
-      value >>= 1;
-      length++;
-    end
-    return length;
-  endfunction
-
   function automatic polar_t reference_cordic(longint x, longint y, bit normalize);
-    int     atan   [14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
-    longint z;
-    longint next_x;
-    polar_t result;
-    result.shift = 0;
-    if (normalize) begin
-      longint unsigned largest;
-      largest = (x < 0 ? -x : x) > (y < 0 ? -y : y) ? (x < 0 ? -x : x) : (y < 0 ? -y : y);
-      if (bit_length(largest) > 15) begin
-        result.shift = bit_length(largest) - 15;
-      end
-      x = x >>> result.shift;
-      y = y >>> result.shift;
-    end
-    z = 0;
-    if (x < 0) begin
-      x = -x;
-      y = -y;
-      z = 32768;
-    end
-    for (int i = 0; i < 14; i++) begin
-      if (y >= 0) begin
-        next_x = x + (y >>> i);
-        y = y - (x >>> i);
-        z = z + atan[i];
-      end else begin
-        next_x = x - (y >>> i);
-        y = y + (x >>> i);
-        z = z - atan[i];
-      end
-      x = next_x;
-    end
-    z = z & 16'hFFFF;
-    result.angle = z >= 32768 ? z - 65536 : z;
-    result.magnitude = x;
+    int          angle;
+    int unsigned magnitude;
+    int unsigned shift;
+    polar_t      result;
+    oc_demod_ref_dsp::cordic(x, y, normalize, angle, magnitude, shift);
+    result.angle     = angle;
+    result.magnitude = magnitude;
+    result.shift     = shift;
     return result;
-  endfunction
-
-  function automatic int reference_db(longint unsigned value);
-    int  length;
-    int  index;
-    real ratio;
-    length = bit_length(value) - 1;
-    if (length >= 6) begin
-      index = int'((value >> (length - 6)) & 63);
-    end else begin
-      index = int'((value << (6 - length)) & 63);
-    end
-    ratio = 1.0 + (index + 0.5) / 64.0;
-    return ((3083 * length) >> 6) + int'($floor(160.0 * $log10(ratio) + 0.5));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -190,7 +142,7 @@ module tb_oc_demod_math;
     narrow_expected.push_back(reference_cordic(
                               longint'($signed(16'(x))), longint'($signed(16'(y))), 1'b0));
     wide_expected.push_back(reference_cordic(x, y, 1'b1));
-    db_expected.push_back(value == 0 ? -1 : reference_db(value));
+    db_expected.push_back(value == 0 ? -1 : oc_demod_ref_dsp::log2db(value));
     tag_expected.push_back(tag_expected.size());
     @(posedge clk);
     in_valid <= 1'b0;
@@ -228,9 +180,10 @@ module tb_oc_demod_math;
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS tb_oc_demod_math: %0d results checked", checked);
+      $display("%0d results checked", checked);
+      $display("tb_oc_demod_math: PASS");
     end else begin
-      $display("FAIL tb_oc_demod_math: %0d errors", errors);
+      $display("tb_oc_demod_math: FAIL, %0d errors", errors);
     end
     $finish;
   end

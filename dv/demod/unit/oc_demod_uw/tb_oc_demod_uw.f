@@ -17,4 +17,8 @@ rtl/demod/oc_demod_uw_scan.sv
 rtl/demod/oc_demod_uw_div.sv
 rtl/demod/oc_demod_uw_back.sv
 rtl/demod/oc_demod_uw.sv
+dv/checkers/oc_fifo_checker.sv
+dv/demod/checkers/oc_demod_uw_checker.sv
+dv/demod/unit/oc_demod_uw/oc_demod_uw_bind.sv
+dv/demod/checkers/oc_demod_binds_c.sv
 dv/demod/unit/oc_demod_uw/tb_oc_demod_uw.sv

@@ -108,7 +108,7 @@ module tb_oc_demod_uw;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) begin
-      $display("ERROR at cycle %0d: %s", cycle, message);
+      $error("cycle %0d: %s", cycle, message);
     end
   endfunction
 
@@ -604,8 +604,7 @@ module tb_oc_demod_uw;
 
   initial begin
     #(Watchdog * 2.5);
-    $display("tb_oc_demod_uw: FAIL, watchdog");
-    $finish;
+    $fatal(1, "tb_oc_demod_uw: watchdog expired");
   end
 
 endmodule

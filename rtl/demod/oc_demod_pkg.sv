@@ -178,6 +178,7 @@ package oc_demod_pkg;
     logic [T0W-1:0]            t0;
     logic [GainW-1:0]          gain;
     logic [GainShiftW-1:0]     gain_shift;
+    logic [WindowW-1:0]        window;
   } estimate_t;
 
   // ---------------------------------------------------------------------------

@@ -25,3 +25,23 @@ lint_off -rule UNUSEDSIGNAL -file "*oc_burst_if.sv" -match "*'rsp'?27:13?*"
 
 // The sequencer does not act on the end of the CRA pass.
 lint_off -rule UNUSEDSIGNAL -file "*oc_plan_ctrl_if.sv" -match "*'cra_done'*"
+
+// -----------------------------------------------------------------------------
+// Burst demodulator symbol pipeline and demapper
+// -----------------------------------------------------------------------------
+// The package holds the whole layout of the demodulator, and the beat packing
+// functions take whole records of which each beat holds a part.
+lint_off -rule UNUSEDPARAM -file "*rtl/demod/oc_demod_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*function variable*"
+
+// The step decode functions take the whole step number and look at the bits
+// that tell pilots from data.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_pkg.sv" -match "*'step'*"
+
+// The pilot loop needs only the angle of its vectoring CORDIC. Both log units
+// of the Es/N0 path run in step, so the first one's valid bit and tag serve
+// for both.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'angle_magnitude'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'angle_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'noise_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'noise_log_valid'*"

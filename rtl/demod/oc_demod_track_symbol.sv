@@ -262,7 +262,7 @@ module oc_demod_track_symbol
   assign round_term = (slot_q[5].burst.gain_shift == '0) ? '0 :
                       (34'sd1 <<< (slot_q[5].burst.gain_shift - GainShiftW'(1)));
 
-  assign nco_step = valid_q[5] && (slot_q[5].kind == SlotStep);
+  assign nco_step = valid_q[5] && (slot_q[5].kind == SlotStep) && (slot_q[5].step[StepW-1:6] != 0);
   assign nco_load = valid_q[5] && (slot_q[5].kind == SlotHeader);
   assign nco_carrier = slot_q[5].carrier;
   assign nco_load_phase = slot_q[5].load_phase;

@@ -45,3 +45,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'estimat
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'skid_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'stage_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'report_count'*"
+
+// Of the packing functions' own variables too, each beat holds a part.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*function variable*"
+
+// The step decode functions take the whole step number and look at the bits
+// that tell pilots from data.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_pkg.sv" -match "*'step'*"
+
+// The pilot loop needs only the angle of its vectoring CORDIC. Both log units
+// of the Es/N0 path run in step, so the first one's valid bit and tag serve
+// for both.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'angle_magnitude'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'angle_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'noise_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'noise_log_valid'*"

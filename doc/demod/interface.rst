@@ -135,6 +135,11 @@ A write to BANKb_EPOCH or BANKb_MODCOD while bank b is referenced (section
 8.2) is refused: it gets SLVERR, changes nothing and counts in
 BANK_REFUSED. A write takes effect in the cycle after it has been taken, and
 a list header or window start in that cycle or later sees the new value.
+WINDOW is latched at each window start. UW0 to UW3, PILOT, THRESHOLD and
+LOOP_GAIN are read when they are used, so software must change them only
+while no burst is in flight. MODCOD entries are protected by the references
+of section 8.2. When a list beat and a sample beat are taken in the same
+cycle, their order is free.
 
 4.2 Status
 ----------
@@ -245,7 +250,11 @@ record gives a burst. Without one, the window's beats are not stored. A
 record taken for a slot whose window has already started gives a burst with
 status LATE at once, without a window. The window of slot j has started
 when its carrier has already had a window start at slot j or later of that
-superframe, or any window start of a later superframe.
+superframe, or any window start of a later superframe. Only a carrier with a
+list for the beat's superframe has window starts, so a record that comes
+before the first list of its carrier and superframe is never LATE. A LATE or
+bank-close burst keeps its status even when its superframe has no MODCOD
+bank.
 
 A burst whose superframe's epoch selects no MODCOD bank has status NO_EPOCH.
 A burst starts only if the output can reserve its three beats (section 9).
@@ -272,10 +281,13 @@ treated as below, in this order.
    (section 7). A beat that finds the ring full ends the window with status
    OVERRUN. The rest of that window is not stored.
 
-A burst whose window ends early keeps the LLRs of the data symbols whose
+A beat dropped by rule 1 or 2 is not the previous beat of rule 3. A burst
+whose window ends early keeps the LLRs of the data symbols whose
 interpolation taps (section 7.4) all lie in beats stored before the end. If
 the window ends before the last beat of the UW region (offset 79 + W), the
-UW is not searched and the burst has no LLR beats.
+UW is not searched and the burst has no LLR beats. When it ends after that
+beat but before the UW decision, the trailer carries GAP or OVERRUN, or
+MISSED when the UW is not detected, whichever the block finds first.
 
 6 Formats
 =========
@@ -347,9 +359,10 @@ The list's superframe is not behind ``cur``                     List dropped
 Its carrier is above every carrier already taken for that sf    List dropped
 Its epoch equals that of the lists already taken for that sf    List dropped
 Base + 320 / 2^class is at most 4,096                           List dropped
-Record count matches the beats up to TLAST, kinds are right     Beats after the fault up to TLAST dropped
+Record count matches the beats up to TLAST, kinds are right     Beats after the fault up to TLAST dropped,
+                                                                the records before it are kept
 Start below 320 and a multiple of 2^class                       Record dropped
-Start above the previous record's start in the list             Record dropped
+Start above the last record taken from the list                 Record dropped
 =============================================================== ==========================================
 
 ``s_list_tready`` is low in reset, while the list's superframe is 18 or more
@@ -478,7 +491,8 @@ s (0 to 3):
 
 Products with conj(u_k) need no multiplier, because u_k is (+-1) + j(+-1).
 The best candidate p^ has the largest M, the earliest on a tie. The burst is
-detected when 16 M(p^) >= T * E(p^). The metric field is D(M(p^)) -
+detected when 16 M(p^) >= T * E(p^), so a region of zeros is detected only
+when T is 0. The metric field is D(M(p^)) -
 D(16 E(p^)) saturated to 12 bits, with D of section 7.6, and -2048 when
 M(p^) is 0.
 
@@ -619,7 +633,8 @@ Over the 112 pilots of a burst, with q = p_I z_I + p_Q z_Q:
     Q2 = sum of (z_I^2 + z_Q^2)
     Es/N0 = sat_12(D(R^2) - D(224 Q2 - R^2))
 
-It is 2047 when 224 Q2 - R^2 is not positive and -2048 when R is 0. For
+It is -2048 when R is 0, and otherwise 2047 when 224 Q2 - R^2 is not
+positive. For
 x >= 1, D(x) is in 1/16 dB, with L = bitlen(x) - 1 and i the six bits below
 the leading one (x shifted left first when L < 6):
 

@@ -679,10 +679,7 @@ class oc_demod_ref_model;
       count(0, cycle);
       return;
     end
-    if (!has_list && !in_window) begin
-      if (offset == 16 - window) note_start(carrier, sf8, index / 1024);
-      return;
-    end
+    if (!has_list && !in_window) return;
 
     // Skipped index inside a window
     if (in_window && !(prev_valid[carrier] && prev_sf8[carrier] == sf8 &&
@@ -698,19 +695,15 @@ class oc_demod_ref_model;
       store_beat(cycle, carrier, data);
       return;
     end
-    if (offset != 16 - window) return;
+    if (!has_list || offset != 16 - window) return;
 
-    // Window start and lookup
-    note_start(carrier, sf8, index / 1024);
-    if (has_list) start_window(cycle, table_bank, carrier, index / 1024, index, data);
-  endfunction
-
-  // A carrier's progress counts for LATE whether or not it has a list, since
-  // a record can only come late when its list does.
-  function void note_start(int carrier, bit [7:0] sf8, int slot);
+    // Window start and lookup. A beat without a list starts no window, so a
+    // record comes LATE only when its list header was taken before the beats
+    // of its slot and the record itself after them.
     start_seen[carrier] = 1;
     start_sf8[carrier]  = sf8;
-    start_slot[carrier] = slot;
+    start_slot[carrier] = index / 1024;
+    start_window(cycle, table_bank, carrier, index / 1024, index, data);
   endfunction
 
   function void start_window(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot,

@@ -31,6 +31,20 @@ module tb_oc_demod_ref_model;
     scoreboard.observe_write(cycle, addr, data, resp);
   endfunction
 
+  function automatic void list_header(bit [5:0] carrier, bit [23:0] sf, int class_id, int records);
+    cycle++;
+    model.list_beat(cycle, {4'd1, 4'd0, sf, 8'd5, 5'd0, 3'(class_id), 7'd0, 9'(records)}, carrier,
+                    records == 0);
+  endfunction
+
+  function automatic void list_records(bit [5:0] carrier, int starts[], bit [12:0] first_tid);
+    foreach (starts[i]) begin
+      cycle++;
+      model.list_beat(cycle, {4'd2, 15'd0, 13'(first_tid + i), 7'd0, 9'(starts[i]), 4'd0, 4'd0,
+                              8'd0}, carrier, i == starts.size() - 1);
+    end
+  endfunction
+
   function automatic void list(bit [5:0] carrier, bit [23:0] sf, int class_id, int starts[],
                                bit [12:0] first_tid);
     cycle++;
@@ -156,10 +170,14 @@ module tb_oc_demod_ref_model;
     slot_beats(3, Sf[7:0], 2, 1, 600);
     beat(3, Sf[7:0], 10240, 0, 0, 0, 0);
 
-    // Carrier 9 runs two slots before its list comes
+    // Carrier 9 runs two slots between its list header and its records, and
+    // carrier 12 runs one slot before its list comes, so its slot 0 is swept
+    list_header(9, Sf, 5, 3);
     slot_beats(9, Sf[7:0], 0, 1, -1);
     slot_beats(9, Sf[7:0], 1, 1, -1);
-    list(9, Sf, 5, '{0, 32, 64}, 400);
+    list_records(9, '{0, 32, 64}, 400);
+    slot_beats(12, Sf[7:0], 0, 1, -1);
+    list(12, Sf, 5, '{0}, 500);
 
     // Next superframe closes the bank
     beat(3, Sf[7:0] + 8'd1, 0, 0, 0, 0, 0);
@@ -180,7 +198,8 @@ module tb_oc_demod_ref_model;
     check("carrier 9 slot 0 late", find(9, 0).status, 2);
     check("carrier 9 slot 1 late", find(9, 32).status, 2);
     check("carrier 9 slot 2 swept", find(9, 64).status, 3);
-    check("groups made", model.groups_made, 8);
+    check("carrier 12 slot 0 swept", find(12, 0).status, 3);
+    check("groups made", model.groups_made, 9);
 
     // Loopback, then one corrupted LLR
     loopback();
@@ -188,7 +207,7 @@ module tb_oc_demod_ref_model;
     scoreboard.final_check();
     check("final errors", scoreboard.errors, 0);
     check("reports", scoreboard.reports_matched, 1);
-    counters = '{0: 8, 1: 2, 2: 1, 3: 2, 4: 4, 10: 1, 11: 1, 12: 1, 13: 3, default: 0};
+    counters = '{0: 9, 1: 2, 2: 1, 3: 2, 4: 5, 10: 1, 11: 1, 12: 1, 13: 4, default: 0};
     scoreboard.check_counters(counters);
     check("counter errors", scoreboard.errors, 0);
 

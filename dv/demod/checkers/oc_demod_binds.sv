@@ -1,0 +1,43 @@
+// =============================================================================
+// oc_demod_binds.sv : checker binds for the demodulator
+// =============================================================================
+
+bind oc_demod_top oc_demod_port_checker u_port_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awaddr  (s_axil_awaddr),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wdata   (s_axil_wdata),
+    .s_axil_wstrb   (s_axil_wstrb),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_araddr  (s_axil_araddr),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_sample_tdata (s_sample_tdata),
+    .s_sample_tuser (s_sample_tuser),
+    .s_sample_tvalid(s_sample_tvalid),
+    .s_sample_tready(s_sample_tready),
+    .s_list_tdata   (s_list_tdata),
+    .s_list_tdest   (s_list_tdest),
+    .s_list_tlast   (s_list_tlast),
+    .s_list_tvalid  (s_list_tvalid),
+    .s_list_tready  (s_list_tready),
+    .m_burst_tdata  (m_burst_tdata),
+    .m_burst_tdest  (m_burst_tdest),
+    .m_burst_tlast  (m_burst_tlast),
+    .m_burst_tvalid (m_burst_tvalid),
+    .m_burst_tready (m_burst_tready),
+    .m_report_tdata (m_report_tdata),
+    .m_report_tvalid(m_report_tvalid),
+    .m_report_tready(m_report_tready),
+    .irq            (irq)
+);

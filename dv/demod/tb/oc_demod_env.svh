@@ -1,0 +1,344 @@
+// =============================================================================
+// oc_demod_env.svh : sources, sinks, port monitor, model and scoreboard
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Register addresses
+// -----------------------------------------------------------------------------
+localparam logic [11:0] RegId         = 12'h000;
+localparam logic [11:0] RegStatus     = 12'h004;
+localparam logic [11:0] RegIrqStatus  = 12'h008;
+localparam logic [11:0] RegIrqEnable  = 12'h00C;
+localparam logic [11:0] RegWindow     = 12'h010;
+localparam logic [11:0] RegThreshold  = 12'h014;
+localparam logic [11:0] RegLoopGain   = 12'h018;
+localparam logic [11:0] RegPilot      = 12'h01C;
+localparam logic [11:0] RegUw0        = 12'h020;
+localparam logic [11:0] RegBank0Epoch = 12'h040;
+localparam logic [11:0] RegBank1Epoch = 12'h044;
+localparam logic [11:0] RegCounters   = 12'h080;
+localparam logic [11:0] RegBank0Mc    = 12'h100;
+localparam logic [11:0] RegBank1Mc    = 12'h140;
+
+localparam logic [1:0]  RespOkay      = 2'b00;
+localparam logic [1:0]  RespSlverr    = 2'b10;
+
+// MODCOD entry word
+function automatic logic [31:0] modcod_word(int unsigned modulation, int unsigned shift,
+                                            int unsigned r1 = 0, int unsigned r2 = 0);
+  return {5'd0, 10'(r2), 10'(r1), 5'(shift), 2'(modulation)};
+endfunction
+
+class oc_demod_env;
+
+  virtual oc_demod_sys_tb_if    sys;
+  virtual oc_demod_axil_tb_if   axil_vif;
+  virtual oc_demod_list_tb_if   list_vif;
+  virtual oc_demod_sample_tb_if sample_vif;
+  virtual oc_demod_burst_tb_if  burst_vif;
+  virtual oc_demod_report_tb_if report_vif;
+
+  oc_demod_axil_master          axil;
+  oc_demod_channel              channel;
+  oc_demod_plan                 plan;
+  oc_demod_sample_source        samples;
+  oc_demod_list_source          lists;
+  oc_demod_burst_sink           burst_sink;
+  oc_demod_report_sink          report_sink;
+  oc_demod_measure              measure;
+  oc_demod_ref_model            model;
+  oc_demod_scoreboard           scoreboard;
+
+  // Errors of scoreboards retired at a reset
+  int unsigned                  retired_errors;
+  int unsigned                  resets;
+
+  // Reads compared with the model: configuration always, status and
+  // counters only where the test asks
+  bit                           check_dynamic_reads;
+
+  // Port monitor state
+  logic [11:0]                  write_addr      [$];
+  logic [31:0]                  write_data      [$];
+  logic [1:0]                   want_bresp      [$];
+  logic [11:0]                  read_addr       [$];
+  logic [31:0]                  want_rdata      [$];
+  bit                           read_checked    [$];
+  bit                           in_reset        = 1'b1;
+  longint                       last_output     = 0;
+  longint unsigned              burst_beats;
+  longint unsigned              reports;
+  longint unsigned              sample_beats;
+  longint unsigned              list_beats;
+
+  function new(virtual oc_demod_sys_tb_if sys, virtual oc_demod_axil_tb_if axil_vif,
+               virtual oc_demod_list_tb_if list_vif, virtual oc_demod_sample_tb_if sample_vif,
+               virtual oc_demod_burst_tb_if burst_vif, virtual oc_demod_report_tb_if report_vif);
+    this.sys        = sys;
+    this.axil_vif   = axil_vif;
+    this.list_vif   = list_vif;
+    this.sample_vif = sample_vif;
+    this.burst_vif  = burst_vif;
+    this.report_vif = report_vif;
+    axil            = new(axil_vif);
+    channel         = new();
+    plan            = new(channel);
+    samples         = new(sample_vif, channel, plan);
+    lists           = new(list_vif, samples);
+    burst_sink      = new(burst_vif);
+    report_sink     = new(report_vif);
+    measure         = new(channel);
+    renew_model();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model and scoreboard calls
+  // ---------------------------------------------------------------------------
+  function void renew_model();
+    if (scoreboard != null) retired_errors += scoreboard.errors;
+    model      = new();
+    scoreboard = new(model);
+  endfunction
+
+  function logic [1:0] model_write(longint cycle, logic [11:0] addr, logic [31:0] data);
+    bit refused;
+    refused = model.axil_write_error(cycle, addr, data);
+    model.axil_write(cycle, addr, data);
+    return refused ? RespSlverr : RespOkay;
+  endfunction
+
+  function logic [31:0] model_read(longint cycle, logic [11:0] addr);
+    return model.axil_read(cycle, addr);
+  endfunction
+
+  function int unsigned errors();
+    return retired_errors + scoreboard.errors + tb_errors;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Start and reset
+  // ---------------------------------------------------------------------------
+  task start(int unsigned reset_cycles = 20);
+    axil.idle();
+    samples.idle();
+    lists.idle();
+    burst_sink.idle();
+    report_sink.idle();
+    fork
+      monitor();
+      samples.run();
+      lists.run();
+      burst_sink.run();
+      report_sink.run();
+    join_none
+    reset(reset_cycles);
+  endtask
+
+  task reset(int unsigned cycles);
+    sys.rst_n <= 1'b0;
+    repeat (cycles) @(posedge sys.clk);
+    sys.rst_n <= 1'b1;
+    resets++;
+    @(posedge sys.clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port monitor
+  // ---------------------------------------------------------------------------
+  // Every transfer reaches the model in one fixed order per cycle: register
+  // writes and reads, list beat, sample beat, then the outputs.
+  task monitor();
+    forever begin
+      longint cycle;
+      @(posedge sys.clk);
+      cycle    = longint'(sys.cycle);
+      tb_cycle = sys.cycle;
+      if (!sys.rst_n) begin
+        if (!in_reset) begin
+          renew_model();
+          measure.clear_open();
+          write_addr.delete();
+          write_data.delete();
+          want_bresp.delete();
+          read_addr.delete();
+          want_rdata.delete();
+          read_checked.delete();
+        end
+        in_reset = 1'b1;
+        continue;
+      end
+      in_reset = 1'b0;
+      watch_axil(cycle);
+      if (list_vif.tvalid && list_vif.tready) begin
+        list_beats++;
+        model.list_beat(cycle, list_vif.tdata, list_vif.tdest, list_vif.tlast);
+      end
+      if (sample_vif.tvalid && sample_vif.tready) begin
+        sample_beats++;
+        model.sample_beat(cycle, sample_vif.tdata, sample_vif.tuser);
+        note_window_end(cycle, sample_vif.tuser);
+      end
+      if (burst_vif.tvalid && burst_vif.tready) begin
+        burst_beats++;
+        last_output = cycle;
+        scoreboard.observe_burst(cycle, burst_vif.tdata, burst_vif.tdest, burst_vif.tlast);
+        measure.beat(cycle, burst_vif.tdata, burst_vif.tdest);
+      end
+      if (report_vif.tvalid && report_vif.tready) begin
+        reports++;
+        last_output = cycle;
+        scoreboard.observe_report(cycle, report_vif.tdata);
+      end
+    end
+  endtask
+
+  function void watch_axil(longint cycle);
+    if (axil_vif.awvalid && axil_vif.awready) write_addr.push_back(axil_vif.awaddr);
+    if (axil_vif.wvalid && axil_vif.wready) write_data.push_back(axil_vif.wdata);
+    if (write_addr.size() > 0 && write_data.size() > 0)
+      want_bresp.push_back(model_write(cycle, write_addr.pop_front(), write_data.pop_front()));
+    if (axil_vif.bvalid && axil_vif.bready) begin
+      if (want_bresp.size() == 0) tb_error("axil", "write response without a write");
+      else begin
+        logic [1:0] want;
+        want = want_bresp.pop_front();
+        if (axil_vif.bresp !== want)
+          tb_error("axil", $sformatf("bresp %0d, want %0d", axil_vif.bresp, want));
+      end
+    end
+
+    if (axil_vif.arvalid && axil_vif.arready) begin
+      read_addr.push_back(axil_vif.araddr);
+      want_rdata.push_back(model_read(cycle, axil_vif.araddr));
+      read_checked.push_back(predictable(axil_vif.araddr));
+    end
+    if (axil_vif.rvalid && axil_vif.rready) begin
+      if (read_addr.size() == 0) tb_error("axil", "read data without a read");
+      else begin
+        logic [11:0] addr;
+        logic [31:0] want;
+        bit          checked;
+        addr    = read_addr.pop_front();
+        want    = want_rdata.pop_front();
+        checked = read_checked.pop_front();
+        if (axil_vif.rresp !== RespOkay)
+          tb_error("axil", $sformatf("read %03h: rresp %0d", addr, axil_vif.rresp));
+        else if (checked && axil_vif.rdata !== want)
+          tb_error("axil", $sformatf("read %03h: %08h, want %08h", addr, axil_vif.rdata, want));
+      end
+    end
+  endfunction
+
+  function bit predictable(logic [11:0] addr);
+    if (addr == RegStatus || addr == RegIrqStatus) return check_dynamic_reads;
+    if (addr >= RegCounters && addr < RegCounters + 4 * Counters) return check_dynamic_reads;
+    return 1'b1;
+  endfunction
+
+  // Cycle of the last beat of each window, for the trailer latency
+  function void note_window_end(longint cycle, logic [TuserW-1:0] user);
+    oc_demod_burst_truth burst;
+    int unsigned         carrier;
+    int unsigned         symbol;
+    int unsigned         sf;
+    carrier = user[5:0];
+    symbol  = user[32:14];
+    if ((symbol & 1023) != 976 + plan.window) return;
+    sf    = (samples.current_sf + sf_ahead(user[13:6], samples.current_sf[7:0])) & 24'hFFFFFF;
+    burst = channel.find(carrier, sf, symbol >> 10);
+    if (burst != null) burst.last_beat_cycle = cycle;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  task write_reg(logic [11:0] addr, logic [31:0] data, output logic [1:0] resp);
+    bit aborted;
+    axil.write(addr, data, resp, aborted);
+    if (aborted) tb_note(1, "axil", $sformatf("write %03h cut by reset", addr));
+    else tb_note(2, "axil", $sformatf("write %03h <= %08h: %0d", addr, data, resp));
+  endtask
+
+  task write(logic [11:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    write_reg(addr, data, resp);
+  endtask
+
+  task read(logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    bit         aborted;
+    axil.read(addr, data, resp, aborted);
+    if (aborted) tb_note(1, "axil", $sformatf("read %03h cut by reset", addr));
+    else tb_note(2, "axil", $sformatf("read %03h: %08h", addr, data));
+  endtask
+
+  task read_counter(int unsigned index, output logic [31:0] data);
+    read(RegCounters + 12'(4 * index), data);
+  endtask
+
+  // MODCOD entry of a bank, also given to the channel for bank 0
+  task set_modcod(int unsigned bank, int unsigned index, logic [31:0] entry);
+    write((bank == 0 ? RegBank0Mc : RegBank1Mc) + 12'(4 * index), entry);
+    if (bank == 0) channel.modcods[index] = entry[26:0];
+  endtask
+
+  // Usual MODCOD table: QPSK, 8PSK and 16APSK at ring ratio 2.85
+  task set_modcods(int unsigned qpsk_shift = 12, int unsigned psk8_shift = 11,
+                   int unsigned apsk_shift = 10);
+    set_modcod(0, 0, modcod_word(0, qpsk_shift));
+    set_modcod(0, 1, modcod_word(1, psk8_shift));
+    set_modcod(0, 2, modcod_word(2, apsk_shift, 203, 579));
+    write(RegBank0Epoch, 32'h8000_0000 | plan.epoch);
+  endtask
+
+  task set_window(int unsigned window);
+    write(RegWindow, window);
+    plan.window = window;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+  // Lists of the superframes are queued at once and go out up to the lead
+  // ahead of the samples. The samples wait until the first superframe's lists
+  // are in.
+  task run_superframes(int unsigned first_sf, int unsigned count, int unsigned step = 1);
+    int unsigned  numbers[$];
+    oc_demod_list built[$];
+    int unsigned  first_lists;
+    int unsigned  sent_before;
+
+    for (int unsigned n = 0; n < count; n++) begin
+      numbers.push_back((first_sf + n * step) & 24'hFFFFFF);
+      plan.build(numbers[n], built);
+      if (n == 0) first_lists = built.size();
+    end
+    if (!samples.busy()) samples.current_sf = first_sf & 24'hFFFFFF;
+    sent_before = lists.lists;
+    foreach (built[i]) lists.add(built[i]);
+    while (lists.lists - sent_before < first_lists && sys.rst_n) @(posedge sys.clk);
+    samples.start(numbers);
+    while (samples.busy() && sys.rst_n) @(posedge sys.clk);
+  endtask
+
+  // Waits until the sources are done and the outputs have been quiet a while
+  task drain(int unsigned quiet = 6000, longint unsigned limit = 400_000);
+    longint unsigned begin_cycle;
+    burst_sink.ready.held  = 1'b0;
+    report_sink.ready.held = 1'b0;
+    begin_cycle = sys.cycle;
+    while (samples.busy() || lists.busy() || sys.cycle - longint'(last_output) < quiet) begin
+      @(posedge sys.clk);
+      if (sys.cycle - begin_cycle > limit) begin
+        tb_error("env", $sformatf("outputs still busy %0d cycles after the input ended", limit));
+        return;
+      end
+    end
+  endtask
+
+  function void final_check();
+    scoreboard.final_check();
+    scoreboard.summary();
+  endfunction
+
+endclass

@@ -1,0 +1,339 @@
+// =============================================================================
+// oc_demod_sources.svh : sample and burst-list sources
+// =============================================================================
+
+typedef enum int {
+  FaultSkip,
+  FaultSilence,
+  FaultIndex,
+  FaultRepeat
+} oc_demod_fault_e;
+
+// -----------------------------------------------------------------------------
+// Sample source: every enabled carrier at its class rate
+// -----------------------------------------------------------------------------
+class oc_demod_sample_source;
+
+  localparam int unsigned WheelSize = 2048;
+  localparam int unsigned RateSpan  = 4096;
+  localparam int unsigned RateLimit = 2200;
+
+  virtual oc_demod_sample_tb_if vif;
+  oc_demod_channel              channel;
+  oc_demod_plan                 plan;
+
+  // Superframe numbers still to run and the one being sent
+  int unsigned                  sf_numbers   [$];
+  bit                           running;
+  bit                           started;
+  int unsigned                  current_sf;
+  int unsigned                  superframes_done;
+
+  // Set by the environment for the edge that releases reset
+  bit                           release_next;
+
+  // Per carrier
+  int unsigned                  next_symbol  [Carriers];
+  int unsigned                  end_symbol   [Carriers];
+  longint                       due          [Carriers];
+  int unsigned                  carriers_left;
+  longint                       sf_end;
+  longint                       now;
+
+  // Due carriers: calendar of future cycles and the queue of those due now
+  int unsigned                  wheel        [WheelSize][$];
+  int unsigned                  due_now      [$];
+
+  // Beat on the port
+  bit                           pending;
+  logic [BeatW-1:0]             beat_data;
+  logic [TuserW-1:0]            beat_user;
+
+  // Faults by carrier, superframe and symbol: kind and value
+  oc_demod_fault_e              fault_kind   [longint];
+  int unsigned                  fault_value  [longint];
+  bit                           silent       [Carriers];
+
+  // Rate of the last RateSpan cycles
+  bit                           recent       [RateSpan];
+  int unsigned                  recent_count;
+  int unsigned                  peak_count;
+  longint unsigned              beats;
+
+  function new(virtual oc_demod_sample_tb_if vif, oc_demod_channel channel, oc_demod_plan plan);
+    this.vif     = vif;
+    this.channel = channel;
+    this.plan    = plan;
+  endfunction
+
+  function void idle();
+    vif.tdata  = '0;
+    vif.tuser  = '0;
+    vif.tvalid = 1'b0;
+  endfunction
+
+  static function longint fault_key(int unsigned carrier, int unsigned sf, int unsigned symbol);
+    return (longint'(sf & 24'hFFFFFF) << 32) | (longint'(carrier) << 20) | longint'(symbol);
+  endfunction
+
+  function void add_fault(int unsigned carrier, int unsigned sf, int unsigned symbol,
+                          oc_demod_fault_e kind, int unsigned value = 0);
+    fault_kind[fault_key(carrier, sf, symbol)]  = kind;
+    fault_value[fault_key(carrier, sf, symbol)] = value;
+  endfunction
+
+  // Queues superframes; the first starts on the next cycle
+  function void start(int unsigned numbers[$]);
+    foreach (numbers[i]) sf_numbers.push_back(numbers[i] & 24'hFFFFFF);
+    if (!running) begin
+      running = 1'b1;
+      sf_end  = now;
+    end
+  endfunction
+
+  function bit busy();
+    return running || pending;
+  endfunction
+
+  function void stop();
+    running = 1'b0;
+    pending = 1'b0;
+    sf_numbers.delete();
+    due_now.delete();
+    foreach (wheel[i]) wheel[i].delete();
+    carriers_left = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Schedule
+  // ---------------------------------------------------------------------------
+  function void begin_superframe();
+    current_sf = sf_numbers.pop_front();
+    started    = 1'b1;
+    sf_end     = now + longint'(plan.span_slots) * 1024 * 25;
+    carriers_left = 0;
+    for (int c = 0; c < Carriers; c++) begin
+      int unsigned period;
+      silent[c] = 1'b0;
+      if (plan.class_of[c] < 0) continue;
+      period         = 25 << plan.class_of[c];
+      next_symbol[c] = 0;
+      end_symbol[c]  = plan.span_symbols(c);
+      due[c]         = now + 1 + urand_range(0, period - 1);
+      wheel[due[c] % WheelSize].push_back(c);
+      carriers_left++;
+    end
+    tb_note(1, "samples", $sformatf("superframe %06h begins", current_sf));
+  endfunction
+
+  function void next_of(int unsigned carrier);
+    next_symbol[carrier]++;
+    if (next_symbol[carrier] >= end_symbol[carrier] || silent[carrier]) begin
+      carriers_left--;
+      return;
+    end
+    due[carrier] += 25 << plan.class_of[carrier];
+    wheel[due[carrier] % WheelSize].push_back(carrier);
+  endfunction
+
+  // Beat of the carrier at the head of the due queue, after its faults
+  function bit make_beat();
+    int unsigned     carrier;
+    int unsigned     symbol;
+    int unsigned     sent_symbol;
+    longint          index;
+
+    carrier     = due_now.pop_front();
+    symbol      = next_symbol[carrier];
+    sent_symbol = symbol;
+    index       = fault_key(carrier, current_sf, symbol);
+    if (fault_kind.exists(index)) begin
+      case (fault_kind[index])
+        FaultSkip: begin
+          next_of(carrier);
+          return 1'b0;
+        end
+        FaultSilence: begin
+          silent[carrier] = 1'b1;
+          next_of(carrier);
+          return 1'b0;
+        end
+        FaultIndex: sent_symbol = fault_value[index];
+        FaultRepeat: begin
+          // Sends the symbol now and again on the carrier's next turn
+          sent_symbol = symbol;
+          fault_kind.delete(index);
+          beat_data = channel.beat(carrier, current_sf, symbol);
+          beat_user = {SymbolW'(sent_symbol), SfTagW'(current_sf), CarrierW'(carrier)};
+          due[carrier] += 25 << plan.class_of[carrier];
+          wheel[due[carrier] % WheelSize].push_back(carrier);
+          return 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    beat_data = channel.beat(carrier, current_sf, symbol);
+    beat_user = {SymbolW'(sent_symbol), SfTagW'(current_sf), CarrierW'(carrier)};
+    next_of(carrier);
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive
+  // ---------------------------------------------------------------------------
+  task run();
+    int unsigned slot;
+    forever begin
+      @(posedge vif.clk);
+      now++;
+      if (!vif.rst_n && !release_next) begin
+        stop();
+        vif.tvalid <= 1'b0;
+        continue;
+      end
+      if (vif.rst_n) release_next = 1'b0;
+
+      if (recent[now%RateSpan]) recent_count--;
+      recent[now%RateSpan] = 1'b0;
+      if (pending && vif.tvalid && vif.tready) begin
+        pending = 1'b0;
+        beats++;
+        recent[now%RateSpan] = 1'b1;
+        recent_count++;
+        if (recent_count > peak_count) peak_count = recent_count;
+        if (recent_count > RateLimit)
+          tb_error("samples", $sformatf("%0d beats in %0d cycles", recent_count, RateSpan));
+      end
+
+      if (running) begin
+        slot = now % WheelSize;
+        for (int i = 0; i < wheel[slot].size(); i++) due_now.push_back(wheel[slot][i]);
+        wheel[slot].delete();
+        if (carriers_left == 0 && due_now.size() == 0 && now >= sf_end) begin
+          if (sf_numbers.size() == 0) begin
+            running = 1'b0;
+            superframes_done++;
+          end else begin
+            if (started) superframes_done++;
+            begin_superframe();
+          end
+        end
+      end
+
+      while (!pending && due_now.size() > 0) pending = make_beat();
+      if (pending) begin
+        vif.tdata  <= beat_data;
+        vif.tuser  <= beat_user;
+        vif.tvalid <= 1'b1;
+      end else begin
+        vif.tvalid <= 1'b0;
+      end
+    end
+  endtask
+
+  // Beat driven as is, for the first cycle after reset and for bad beats
+  task send_raw(logic [BeatW-1:0] data, logic [TuserW-1:0] user);
+    while (pending) @(posedge vif.clk);
+    beat_data = data;
+    beat_user = user;
+    pending   = 1'b1;
+    while (pending) @(posedge vif.clk);
+  endtask
+
+endclass
+
+// -----------------------------------------------------------------------------
+// List source: lists of each superframe up to a lead ahead of the samples
+// -----------------------------------------------------------------------------
+class oc_demod_list_source;
+
+  virtual oc_demod_list_tb_if vif;
+  oc_demod_sample_source      samples;
+
+  oc_demod_list               queue       [$];
+  oc_demod_list               current;
+  int unsigned                index;
+  int unsigned                lead        = 4;
+  int unsigned                gap_percent = 10;
+  bit                         release_next;
+  bit                         ignore_lead;
+
+  oc_demod_list               sent        [$];
+  int unsigned                lists;
+  int unsigned                cut_by_reset;
+
+  function new(virtual oc_demod_list_tb_if vif, oc_demod_sample_source samples);
+    this.vif     = vif;
+    this.samples = samples;
+  endfunction
+
+  function void idle();
+    vif.tdata  = '0;
+    vif.tdest  = '0;
+    vif.tlast  = 1'b0;
+    vif.tvalid = 1'b0;
+  endfunction
+
+  function void add(oc_demod_list list);
+    queue.push_back(list);
+  endfunction
+
+  function bit busy();
+    return current != null || queue.size() > 0;
+  endfunction
+
+  // Superframes ahead of the sample input that a list may be sent at
+  function bit allowed(oc_demod_list list);
+    logic [23:0] ahead;
+    if (ignore_lead || !samples.started) return 1'b1;
+    ahead = 24'(list.sf - samples.current_sf);
+    return ahead <= lead || ahead[23];
+  endfunction
+
+  function void stop();
+    if (current != null) cut_by_reset++;
+    current = null;
+    queue.delete();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n && !release_next) begin
+        stop();
+        vif.tvalid <= 1'b0;
+        continue;
+      end
+      if (vif.rst_n) release_next = 1'b0;
+
+      if (current != null && vif.tvalid) begin
+        if (vif.tready && vif.rst_n) begin
+          index++;
+          if (index == current.beats.size()) begin
+            current.taken_cycle = longint'(samples.now);
+            sent.push_back(current);
+            lists++;
+            current = null;
+          end
+        end else begin
+          current.held_cycles++;
+          continue;
+        end
+      end
+
+      if (current == null && queue.size() > 0 && allowed(queue[0])) begin
+        current = queue.pop_front();
+        index   = 0;
+      end
+      if (current != null && !chance(gap_percent)) begin
+        vif.tdata  <= current.beats[index];
+        vif.tdest  <= CarrierW'(current.carrier);
+        vif.tlast  <= index == current.beats.size() - 1;
+        vif.tvalid <= 1'b1;
+      end else begin
+        vif.tvalid <= 1'b0;
+      end
+    end
+  endtask
+
+endclass

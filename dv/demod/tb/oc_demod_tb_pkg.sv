@@ -1,0 +1,23 @@
+// =============================================================================
+// oc_demod_tb_pkg.sv : demodulator testbench classes, model and tests
+// =============================================================================
+
+package oc_demod_tb_pkg;
+  import oc_demod_pkg::*;
+
+  `include "oc_demod_tb_util.svh"
+  `include "oc_demod_channel.svh"
+  `include "oc_demod_plan.svh"
+  `include "oc_demod_ref_types.svh"
+  `include "oc_demod_ref_dsp.svh"
+  `include "oc_demod_ref_model.svh"
+  `include "oc_demod_scoreboard.svh"
+  `include "oc_demod_axil_master.svh"
+  `include "oc_demod_sources.svh"
+  `include "oc_demod_sinks.svh"
+  `include "oc_demod_measure.svh"
+  `include "oc_demod_env.svh"
+  `include "oc_demod_test_base.svh"
+  `include "oc_demod_tests.svh"
+  `include "oc_demod_test_select.svh"
+endpackage

@@ -1,0 +1,98 @@
+// =============================================================================
+// oc_demod_test_base.svh : test skeleton and common knobs
+// =============================================================================
+
+class oc_demod_test;
+
+  oc_demod_env env;
+
+  // Knobs, each settable by a plusarg of the same name
+  int unsigned superframes   = 2;
+  int unsigned first_sf      = 24'h000100;
+  int unsigned lead          = 4;
+  int unsigned burst_ready   = 100;
+  int unsigned report_ready  = 100;
+  int unsigned stall_ppm     = 0;
+  int unsigned stall_max     = 2000;
+  int unsigned list_gap      = 10;
+  int unsigned axi_delay     = 2;
+
+  function new(oc_demod_env env);
+    this.env = env;
+  endfunction
+
+  virtual function void set_defaults();
+  endfunction
+
+  function void read_plusargs();
+    void'($value$plusargs("SF=%d", superframes));
+    void'($value$plusargs("FIRST_SF=%h", first_sf));
+    void'($value$plusargs("LEAD=%d", lead));
+    void'($value$plusargs("SPAN=%d", env.plan.span_slots));
+    void'($value$plusargs("FILL=%d", env.plan.fill));
+    void'($value$plusargs("BURST_READY=%d", burst_ready));
+    void'($value$plusargs("REPORT_READY=%d", report_ready));
+    void'($value$plusargs("STALL_PPM=%d", stall_ppm));
+    void'($value$plusargs("STALL_MAX=%d", stall_max));
+    void'($value$plusargs("MAX_CYCLES=%d", tb_max_cycles));
+  endfunction
+
+  function void apply_knobs();
+    env.lists.lead                      = lead;
+    env.lists.gap_percent               = list_gap;
+    env.axil.max_delay                  = axi_delay;
+    env.burst_sink.ready.ready_percent  = burst_ready;
+    env.burst_sink.ready.stall_ppm      = stall_ppm;
+    env.burst_sink.ready.stall_max      = stall_max;
+    env.report_sink.ready.ready_percent = report_ready;
+    env.report_sink.ready.stall_ppm     = stall_ppm;
+    env.report_sink.ready.stall_max     = stall_max;
+  endfunction
+
+  // Usual setup after reset: MODCOD bank 0 for epoch 0 and W from the plan
+  virtual task configure();
+    env.set_modcods();
+    if (env.plan.window != WindowMax) env.set_window(env.plan.window);
+  endtask
+
+  virtual task body();
+    configure();
+    env.run_superframes(first_sf, superframes);
+  endtask
+
+  // Checks of the test's own, after the drain
+  virtual function void check();
+  endfunction
+
+  task run();
+    set_defaults();
+    read_plusargs();
+    apply_knobs();
+    env.start();
+    body();
+    env.drain();
+    env.final_check();
+    env.measure.print_statuses();
+    check();
+    finish();
+  endtask
+
+  function void finish();
+    int unsigned errors;
+    errors = env.errors();
+    $display("%0d sample beats, %0d list beats, %0d burst beats, %0d reports, %0d cycles",
+             env.sample_beats, env.list_beats, env.burst_beats, env.reports, tb_cycle);
+    if (errors == 0) $display("PASS %s", tb_test_name);
+    else $display("FAIL %s: %0d errors", tb_test_name, errors);
+  endfunction
+
+  // Status counts expected of every burst group
+  function void expect_all(int unsigned status);
+    for (int s = 0; s < 8; s++)
+      if (s != int'(status) && env.measure.status_count[s] != 0)
+        tb_error("test", $sformatf("%0d trailers %s, want every one %s", env.measure.status_count[s],
+                                   status_name(s), status_name(status)));
+    if (env.measure.groups == 0) tb_error("test", "no burst group came out");
+  endfunction
+
+endclass

@@ -1,0 +1,4 @@
++incdir+dv/demod/tb
+dv/demod/tb/oc_demod_tb_if.sv
+dv/demod/tb/oc_demod_tb_pkg.sv
+dv/demod/tb/tb_demod_top.sv

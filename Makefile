@@ -29,11 +29,17 @@ SLANG_LINT := slang --top oc_top --error-limit=50
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-.PHONY: all lint elab test mutants clean
+.PHONY: all lint elab test mutants clean lint-btp elab-btp test-btp
 
 all: lint elab test
 
-lint:
+lint: lint-btp lint-demod
+
+elab: elab-btp elab-demod
+
+test: test-btp test-demod
+
+lint-btp:
 	$(VERILATOR_LINT) $(RTL)
 	$(VERILATOR_LINT) -DOC_MACROS $(MODELS) $(RTL)
 	$(SLANG_LINT) $(RTL)
@@ -42,7 +48,7 @@ lint:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-elab:
+elab-btp:
 	$(call elab_lint,oc_top,$(RTL),$(MODELS)) > $(BUILD_LOG)/elab.log 2>&1 \
 	  || { cat $(BUILD_LOG)/elab.log; exit 1; }
 	$(call elab_lint,oc_top,-DOC_MACROS $(RTL),$(MODELS)) > $(BUILD_LOG)/elab_macros.log 2>&1 \
@@ -54,15 +60,16 @@ elab:
 # dv/tests/run.sh reads both lists and runs every line side by side, JOBS at a
 # time. The test name reaches the testbench as +TEST=NAME.
 JOBS ?= $(shell nproc)
-VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint \
-                   -Wno-style --x-assign unique --x-initial unique \
-                   --top-module $(TB_TOP) -j 2
+verilator_build = verilator --binary --timing --assert -Wno-fatal -Wno-lint \
+                  -Wno-style --x-assign unique --x-initial unique \
+                  --top-module $(1) -j 2
+VERILATOR_BUILD := $(call verilator_build,$(TB_TOP))
 
 $(BUILD)/sim.f: $(RTL_LIST) dv/macros.f dv/checkers.f $(wildcard $(TB_LIST))
 	@mkdir -p $(@D)
 	@printf '%s\n' $(RTL) $(MODELS) $(CHECKERS) "-f $(TB_LIST)" > $@
 
-test: $(BUILD)/sim.f
+test-btp: $(BUILD)/sim.f
 	@BUILD=$(BUILD) JOBS=$(JOBS) TB_TOP=$(TB_TOP) TEST_LIST=$(TEST_LIST) UNIT_LIST=$(UNIT_LIST) \
 	  SIM_NAME=$(SIM_NAME) VERILATOR_BUILD='$(VERILATOR_BUILD)' \
 	  TEST_SIM='$(call sim_run,{list},{top},{seed},{args})' \
@@ -70,7 +77,56 @@ test: $(BUILD)/sim.f
 	  dv/tests/run.sh
 
 clean:
-	rm -rf $(BUILD)
+	rm -rf $(BUILD) $(DEMOD_BUILD)
+
+# -----------------------------------------------------------------------------
+# Burst demodulator
+# -----------------------------------------------------------------------------
+# The same lint, elaboration and regression steps on oc_demod_top, with their
+# own build folder and lists. Each fails when the design's file list is
+# missing, since a check that cannot run is not a pass.
+DEMOD_RTL_LIST   := rtl/demod/oc_demod_top.f
+DEMOD_BUILD      := build/demod
+DEMOD_TB_TOP     := tb_demod_top
+DEMOD_TB_LIST    := dv/demod/tb/tb.f
+DEMOD_CHECKERS   := dv/demod/checkers.f
+DEMOD_TEST_LIST  := dv/demod/tests/list.txt
+DEMOD_UNIT_LIST  := dv/demod/tests/unit.txt
+DEMOD_RTL         = $(if $(wildcard $(DEMOD_RTL_LIST)),$(call read_list,$(DEMOD_RTL_LIST)))
+DEMOD_LINT       := verilator --lint-only -Wall --top-module oc_demod_top lint/verilator.vlt
+DEMOD_SLANG      := slang --top oc_demod_top --error-limit=50
+DEMOD_NEEDS_RTL   = @[ -f $(DEMOD_RTL_LIST) ] || \
+                    { echo "$@: FAILED, no $(DEMOD_RTL_LIST)"; exit 1; }
+
+.PHONY: lint-demod elab-demod test-demod
+
+lint-demod:
+	$(DEMOD_NEEDS_RTL)
+	$(DEMOD_LINT) $(DEMOD_RTL)
+	$(DEMOD_LINT) -DOC_MACROS $(MODELS) $(DEMOD_RTL)
+	$(DEMOD_SLANG) $(DEMOD_RTL)
+	$(DEMOD_SLANG) -DOC_MACROS $(MODELS) $(DEMOD_RTL)
+
+elab-demod:
+	$(DEMOD_NEEDS_RTL)
+	@mkdir -p $(DEMOD_BUILD)/log
+	$(call elab_lint,oc_demod_top,$(DEMOD_RTL),$(MODELS)) > $(DEMOD_BUILD)/log/elab.log 2>&1 \
+	  || { cat $(DEMOD_BUILD)/log/elab.log; exit 1; }
+	$(call elab_lint,oc_demod_top,-DOC_MACROS $(DEMOD_RTL),$(MODELS)) \
+	  > $(DEMOD_BUILD)/log/elab_macros.log 2>&1 || { cat $(DEMOD_BUILD)/log/elab_macros.log; exit 1; }
+
+$(DEMOD_BUILD)/sim.f: $(wildcard $(DEMOD_RTL_LIST)) dv/macros.f $(DEMOD_CHECKERS) $(DEMOD_TB_LIST)
+	$(DEMOD_NEEDS_RTL)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(DEMOD_RTL) $(MODELS) $(call read_list,$(DEMOD_CHECKERS)) "-f $(DEMOD_TB_LIST)" > $@
+
+test-demod: $(DEMOD_BUILD)/sim.f
+	@BUILD=$(DEMOD_BUILD) JOBS=$(JOBS) TB_TOP=$(DEMOD_TB_TOP) TEST_LIST=$(DEMOD_TEST_LIST) \
+	  UNIT_LIST=$(DEMOD_UNIT_LIST) SIM_NAME=$(SIM_NAME) \
+	  VERILATOR_BUILD='$(call verilator_build,$(DEMOD_TB_TOP))' \
+	  TEST_SIM='$(call sim_run,{list},{top},{seed},{args})' \
+	  TEST_RANDOM_INIT='$(call sim_random_init,{seed},oc_demod_top)' \
+	  dv/tests/run.sh
 
 # -----------------------------------------------------------------------------
 # Coverage

@@ -305,13 +305,18 @@ module oc_demod_plan_list
       end
 
       StFill: begin
-        wr_req = (in_wp < in_slots);
+        wr_req = 1'b1;
       end
 
       default: ;
     endcase
   end
 
+  logic [SlotW-1:0] wp_next;
+  logic [SlotW-1:0] wp_after;
+
+  assign wp_next       = in_wp + 1'b1;
+  assign wp_after      = (wr_req && wr_grant) ? wp_next : in_wp;
   assign s_list_tready = rst_n && take_beat;
   assign wr_bank       = in_bank;
   assign wr_addr       = in_base + TableAddrW'(in_wp);
@@ -364,7 +369,7 @@ module oc_demod_plan_list
               in_prev_valid <= 1'b0;
               drop_fill     <= 1'b1;
               if (s_list_tlast) begin
-                state <= StFill;
+                state <= StFill;  // every class has 10 slots at least
               end else if (beat_records == '0) begin
                 state <= StDrop;
               end else begin
@@ -381,7 +386,7 @@ module oc_demod_plan_list
 
         StRecords: begin
           if (wr_req && wr_grant) begin
-            in_wp <= in_wp + 1'b1;
+            in_wp <= wp_next;
           end
           if (s_list_tvalid && take_beat) begin
             if (rec_kind_ok) begin
@@ -392,7 +397,8 @@ module oc_demod_plan_list
               in_prev_start <= beat_start;
             end
             if (s_list_tlast) begin
-              state <= StFill;
+              // No fill cycle when the last slot is already written
+              state <= (wp_after == in_slots) ? StIdle : StFill;
             end else if (!rec_kind_ok || (seen_next == in_count)) begin
               state <= StDrop;
             end
@@ -401,16 +407,16 @@ module oc_demod_plan_list
 
         StDrop: begin
           if (s_list_tvalid && s_list_tlast) begin
-            state <= drop_fill ? StFill : StIdle;
+            state <= (drop_fill && (in_wp != in_slots)) ? StFill : StIdle;
           end
         end
 
         StFill: begin
           if (wr_req && wr_grant) begin
-            in_wp <= in_wp + 1'b1;
-          end
-          if (!wr_req) begin
-            state <= StIdle;
+            in_wp <= wp_next;
+            if (wp_next == in_slots) begin
+              state <= StIdle;
+            end
           end
         end
 

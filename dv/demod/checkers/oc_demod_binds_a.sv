@@ -58,6 +58,8 @@ bind oc_demod_plan oc_demod_plan_checker #(
     .free_bank       (free_bank),
     .list_busy       (list_busy),
     .list_busy_bank  (list_busy_bank),
+    .list_wp         (u_list.in_wp),
+    .list_slots      (u_list.in_slots),
     .sweep_busy      (u_close.state != '0),
     .sweep_bank      (sweep_bank),
     .ref_take        (refs.take),

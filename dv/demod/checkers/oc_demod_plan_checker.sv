@@ -33,6 +33,8 @@ module oc_demod_plan_checker
     input logic [BankW-1:0]             free_bank,
     input logic                         list_busy,
     input logic [BankW-1:0]             list_busy_bank,
+    input logic [SlotW-1:0]             list_wp,
+    input logic [SlotW-1:0]             list_slots,
     input logic                         sweep_busy,
     input logic [BankW-1:0]             sweep_bank,
 
@@ -108,6 +110,11 @@ module oc_demod_plan_checker
       free_valid |-> bank_used[free_bank] && bank_closing[free_bank]
                      && !(list_busy && (list_busy_bank == free_bank)))
   else $error("table bank %0d freed while not closing or still written", free_bank);
+
+  // A list writes only its own slots.
+  a_list_write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (|port_list_wr) |-> list_wp < list_slots)
+  else $error("list write at slot %0d of a list of %0d slots", list_wp, list_slots);
 
   a_closing_used :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_closing & ~bank_used) == '0)

@@ -314,6 +314,90 @@ module oc_demod_plan_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Full bank
+  // ---------------------------------------------------------------------------
+  // Twelve class-0 carriers, one of class 1, one of class 2 and one of class
+  // 5 hold 3,840 + 160 + 80 + 10 = 4,090 slots, a record in each. A further
+  // class-5 list would need 4,100 slots and is dropped (6.2). tready stays
+  // high for lists without empty slots and is low for at most 320 / 2^class
+  // cycles for a list with them. The close sends all 4,090 records as GAP and
+  // frees the bank within 4,400 cycles (5.2, 6.2).
+  int     stalls;
+  bit     count_stalls;
+
+  always @(posedge clk) begin
+    if (count_stalls && tvalid && !tready) stalls++;
+  end
+
+  task automatic full_bank_list(input int carrier, input int class_id, inout int tid);
+    int slots = 320 >> class_id;
+    send(header(60, 3, class_id, slots), carrier, 1'b0);
+    for (int k = 0; k < slots; k++) begin
+      send(record(tid, k << class_id, tid % 16), carrier, k == slots - 1);
+      tid++;
+    end
+    idle();
+  endtask
+
+  task automatic full_bank_case();
+    int     tid = 0;
+    int     errors_before;
+    longint moved;
+    longint freed;
+    int     gaps;
+    bit     in_order;
+    settings.bank_first[0] = 8'd0;
+    set_cur(60);
+    stalls       = 0;
+    count_stalls = 1'b1;
+    for (int c = 0; c < 12; c++) full_bank_list(c, 0, tid);
+    full_bank_list(12, 1, tid);
+    full_bank_list(13, 2, tid);
+    full_bank_list(14, 5, tid);
+    count_stalls = 1'b0;
+    check(tid == 4090, "4,090 records sent");
+    check(stalls == 0, $sformatf("tready low %0d cycles for lists without empty slots", stalls));
+
+    errors_before = list_errors;
+    send_empty_list(60, 3, 5, 15);
+    wait_cycles(10);
+    check(list_errors == errors_before + 1, "list past 4,096 slots dropped");
+
+    // Records at slots 0 and 319 of a class-0 list leave 318 empty slots
+    // between them.
+    stalls       = 0;
+    count_stalls = 1'b1;
+    send(header(61, 3, 0, 2), 0, 1'b0);
+    send(record(5000, 0, 1), 0, 1'b0);
+    send(record(5001, 319, 1), 0, 1'b1);
+    idle();
+    count_stalls = 1'b0;
+    check(stalls <= 320, $sformatf("tready low %0d cycles for one class-0 list", stalls));
+
+    wait_cycles(10);
+    set_cur(61);
+    moved = cycle;
+    freed = 0;
+    while (freed == 0 && cycle < moved + 6000) begin
+      @(posedge clk);
+      if (refs.release_ref) freed = cycle;
+    end
+    check(freed != 0 && freed - moved <= 4400,
+          $sformatf("full bank freed %0d cycles after cur moved", freed - moved));
+    $display("full bank: freed %0d cycles after cur moved; class-0 list with 318 empty slots held %0d cycles",
+             freed - moved, stalls);
+    wait_cycles(20);
+    gaps     = side_q.size();
+    in_order = 1'b1;
+    for (int k = 0; k < gaps; k++) begin
+      if (side_q[k].burst.tid != TidW'(k) || side_q[k].burst.status != StatusGap) in_order = 1'b0;
+    end
+    check(gaps == 4090 && in_order, $sformatf("%0d GAP bursts of the full bank, in order %0d",
+                                               gaps, in_order));
+    side_q.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   localparam int Sf5 = 24'h00_0105;
@@ -498,6 +582,13 @@ module oc_demod_plan_tb;
     settings.bank_first[0] = 8'd0;
     set_cur(50);
     concurrent_case();
+
+    // -------------------------------------------------------------------------
+    // A full table bank closed with the side output always ready
+    // -------------------------------------------------------------------------
+    reset_dut();
+    side_q.delete();
+    full_bank_case();
 
     wait_cycles(20);
     if (failures == 0) begin

@@ -42,6 +42,12 @@ module oc_demod_plan
   localparam int unsigned NoEpochDepth = 4;
   localparam int unsigned NoEpochCountW = $clog2(NoEpochDepth + 1);
 
+  // A bank index is below Banks by construction. Reads go through this
+  // function so that synthesis is never left an index past the last bank.
+  function automatic logic [BankW-1:0] bank_at(input logic [BankW-1:0] index);
+    return (index < BankW'(Banks)) ? index : '0;
+  endfunction
+
   function automatic logic sf_ahead(input logic [SfTagW-1:0] a, input logic [SfTagW-1:0] b);
     logic [SfTagW-1:0] diff;
     diff = a - b;
@@ -193,18 +199,18 @@ module oc_demod_plan
       .bank_blocked (bank_blocked),
       .sweep_bank   (sweep_bank),
       .sweep_carrier(sweep_carrier),
-      .bank_present (list_present[sweep_bank]),
-      .car_class    (list_class[sweep_bank][sweep_carrier]),
-      .car_base     (list_base[sweep_bank][sweep_carrier]),
-      .car_next     (list_next[sweep_bank][sweep_carrier]),
-      .bank_sf      (bank_sf[sweep_bank]),
-      .bank_epoch   (bank_epoch[sweep_bank]),
-      .bank_mc_valid(bank_mc_valid[sweep_bank]),
-      .bank_mc      (bank_mc[sweep_bank]),
+      .bank_present (list_present[bank_at(sweep_bank)]),
+      .car_class    (list_class[bank_at(sweep_bank)][sweep_carrier]),
+      .car_base     (list_base[bank_at(sweep_bank)][sweep_carrier]),
+      .car_next     (list_next[bank_at(sweep_bank)][sweep_carrier]),
+      .bank_sf      (bank_sf[bank_at(sweep_bank)]),
+      .bank_epoch   (bank_epoch[bank_at(sweep_bank)]),
+      .bank_mc_valid(bank_mc_valid[bank_at(sweep_bank)]),
+      .bank_mc      (bank_mc[bank_at(sweep_bank)]),
       .rd_req       (sw_req),
       .rd_addr      (sw_addr),
       .rd_grant     (sw_grant),
-      .rd_data      (bank_rdata[sweep_bank]),
+      .rd_data      (bank_rdata[bank_at(sweep_bank)]),
       .out_valid    (sweep_valid),
       .out_ready    (sweep_ready),
       .out_carrier  (sweep_side_carrier),
@@ -233,7 +239,7 @@ module oc_demod_plan
     end
   end
 
-  assign info_hit = lookup.info_valid && info_found && list_present[info_bank][lookup.info_carrier];
+  assign info_hit = lookup.info_valid && info_found && list_present[bank_at(info_bank)][lookup.info_carrier];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,7 +247,7 @@ module oc_demod_plan
       lookup.info_class   <= '0;
     end else begin
       lookup.info_present <= info_hit;
-      lookup.info_class   <= info_hit ? list_class[info_bank][lookup.info_carrier] : '0;
+      lookup.info_class   <= info_hit ? list_class[bank_at(info_bank)][lookup.info_carrier] : '0;
     end
   end
 
@@ -317,25 +323,25 @@ module oc_demod_plan
   // Stage 2: the carrier's list. A slot at or above the write pointer of the
   // list being taken has no record yet: a record taken for it from now on is
   // LATE.
-  assign l2_present   = list_present[l2_bank][l2_carrier];
-  assign l2_class     = list_class[l2_bank][l2_carrier];
+  assign l2_present   = list_present[bank_at(l2_bank)][l2_carrier];
+  assign l2_class     = list_class[bank_at(l2_bank)][l2_carrier];
   assign l2_unwritten = list_busy && (list_busy_bank == l2_bank) && (list_carrier == l2_carrier)
                      && (l2_slot >= list_busy_wp);
   assign l2_in_range  = l2_valid && l2_found && l2_present && (l2_slot < class_slots(l2_class));
   assign l2_readable  = l2_in_range && !l2_unwritten;
 
   // Stage 4: the entry
-  assign l4_entry    = bank_rdata[l4_bank];
+  assign l4_entry    = bank_rdata[bank_at(l4_bank)];
   assign l4_record   = l4_valid && l4_readable && l4_entry[EntryW-1];
-  assign l4_mc_valid = bank_mc_valid[l4_bank];
+  assign l4_mc_valid = bank_mc_valid[bank_at(l4_bank)];
   assign l4_burst    = '{
           tid: l4_entry[EntryW-2-:TidW],
-          sf: bank_sf[l4_bank],
+          sf: bank_sf[bank_at(l4_bank)],
           start: StartW'(l4_slot << l4_class),
           modcod: l4_entry[ModcodW-1:0],
-          epoch: bank_epoch[l4_bank],
+          epoch: bank_epoch[bank_at(l4_bank)],
           class_id: l4_class,
-          bank: bank_mc[l4_bank],
+          bank: bank_mc[bank_at(l4_bank)],
           status: l4_mc_valid ? StatusOk : StatusNoEpoch
       };
 
@@ -375,7 +381,7 @@ module oc_demod_plan
     l2_slot     <= l1_slot;
     l3_readable <= l2_readable;
     l3_bank     <= l2_bank;
-    l3_addr     <= list_base[l2_bank][l2_carrier] + TableAddrW'(l2_slot);
+    l3_addr     <= list_base[bank_at(l2_bank)][l2_carrier] + TableAddrW'(l2_slot);
     l3_carrier  <= l2_carrier;
     l3_class    <= l2_class;
     l3_slot     <= l2_slot;
@@ -519,7 +525,7 @@ module oc_demod_plan
       list_next[hdr_bank][hdr_carrier]    <= '0;
     end
     // The first slot not looked up moves on when it is looked up.
-    if (l2_in_range && (l2_slot == list_next[l2_bank][l2_carrier])) begin
+    if (l2_in_range && (l2_slot == list_next[bank_at(l2_bank)][l2_carrier])) begin
       list_next[l2_bank][l2_carrier] <= l2_slot + 1'b1;
     end
   end

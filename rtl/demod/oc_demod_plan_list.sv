@@ -100,6 +100,12 @@ module oc_demod_plan_list
   localparam logic [SfTagW-1:0] AheadHold = SfTagW'(ListSuperframes);
   localparam logic [TotalW-1:0] TableEnd = TotalW'(TableSlots);
 
+  // A bank index is below Banks by construction. Reads go through this
+  // function so that synthesis is never left an index past the last bank.
+  function automatic logic [BankW-1:0] bank_at(input logic [BankW-1:0] index);
+    return (index < BankW'(Banks)) ? index : '0;
+  endfunction
+
   logic [       3:0] beat_kind;
   logic [   SfW-1:0] beat_sf;
   logic [EpochW-1:0] beat_epoch;
@@ -190,10 +196,10 @@ module oc_demod_plan_list
 
   assign hdr_found    = |hdr_match;
   assign any_free     = ~&bank_used;
-  assign hdr_total    = hdr_found ? bank_total[match_bank] : '0;
+  assign hdr_total    = hdr_found ? bank_total[bank_at(match_bank)] : '0;
   assign hdr_fits     = (hdr_total + TotalW'(hdr_slots)) <= TableEnd;
-  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[match_bank]);
-  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[match_bank]);
+  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[bank_at(match_bank)]);
+  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[bank_at(match_bank)]);
 
   // MODCOD bank choice of spec 8.1, from the tags of this cycle
   logic [1:0][EpochW-1:0] tag_dist;
@@ -327,8 +333,8 @@ module oc_demod_plan_list
   assign hdr_bank      = hdr_found ? match_bank : free_bank;
   assign hdr_sf        = beat_sf;
   assign hdr_epoch     = beat_epoch;
-  assign hdr_mc_valid  = hdr_found ? bank_mc_valid[match_bank] : choice_valid;
-  assign hdr_mc        = hdr_found ? bank_mc[match_bank] : (choice_valid && choice);
+  assign hdr_mc_valid  = hdr_found ? bank_mc_valid[bank_at(match_bank)] : choice_valid;
+  assign hdr_mc        = hdr_found ? bank_mc[bank_at(match_bank)] : (choice_valid && choice);
   assign hdr_carrier   = s_list_tdest;
   assign hdr_class     = beat_class;
   assign hdr_base      = TableAddrW'(hdr_total);

@@ -224,7 +224,8 @@ module oc_demod_regs
       irq_enable  <= '0;
       settings.cfg     <= ConfigReset;
       epoch_valid <= '0;
-      epoch_first <= '{default: '0};
+      epoch_first[0] <= '0;
+      epoch_first[1] <= '0;
     end else if (write_ok) begin
       case (aw_addr)
         RegIrqEnable: irq_enable <= w_data[IrqCauses-1:0];
@@ -255,7 +256,11 @@ module oc_demod_regs
   // MODCOD banks in flops, reset 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_entry <= '{default: '{default: '0}};
+      for (int b = 0; b < 2; b++) begin
+        for (int i = 0; i < Modcods; i++) begin
+          bank_entry[b][i] <= '0;
+        end
+      end
     end else if (write_ok && write_modcod) begin
       bank_entry[aw_addr[6]][aw_addr[5:2]] <= word_entry(w_data[26:0]);
     end
@@ -360,6 +365,12 @@ module oc_demod_regs
   logic                     counter_hit;
   logic                     modcod_hit;
 
+  // The index is below Counters where it is read (counter_hit); the function
+  // keeps synthesis from an index past the last counter.
+  function automatic logic [CounterIndexW-1:0] counter_at(input logic [CounterIndexW-1:0] index);
+    return (index < CounterIndexW'(Counters)) ? index : '0;
+  endfunction
+
   assign s_axil_arready = rst_n & ~ar_full & ~s_axil_rvalid;
   assign read_fire      = ar_full & ~s_axil_rvalid;
 
@@ -387,7 +398,7 @@ module oc_demod_regs
       RegBank1Epoch: read_data = {epoch_valid[1], 23'b0, epoch_first[1]};
       default: begin
         if (counter_hit) begin
-          read_data = counter[counter_index];
+          read_data = counter[counter_at(counter_index)];
         end else if (modcod_hit) begin
           read_data = entry_word(bank_entry[ar_addr[6]][ar_addr[5:2]]);
         end

@@ -100,6 +100,12 @@ module oc_demod_plan_list
   localparam logic [SfTagW-1:0] AheadHold = SfTagW'(ListSuperframes);
   localparam logic [TotalW-1:0] TableEnd = TotalW'(TableSlots);
 
+  // A bank index is below Banks by construction. Reads go through this
+  // function so that synthesis is never left an index past the last bank.
+  function automatic logic [BankW-1:0] bank_at(input logic [BankW-1:0] index);
+    return (index < BankW'(Banks)) ? index : '0;
+  endfunction
+
   logic [       3:0] beat_kind;
   logic [   SfW-1:0] beat_sf;
   logic [EpochW-1:0] beat_epoch;
@@ -190,10 +196,10 @@ module oc_demod_plan_list
 
   assign hdr_found    = |hdr_match;
   assign any_free     = ~&bank_used;
-  assign hdr_total    = hdr_found ? bank_total[match_bank] : '0;
+  assign hdr_total    = hdr_found ? bank_total[bank_at(match_bank)] : '0;
   assign hdr_fits     = (hdr_total + TotalW'(hdr_slots)) <= TableEnd;
-  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[match_bank]);
-  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[match_bank]);
+  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[bank_at(match_bank)]);
+  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[bank_at(match_bank)]);
 
   // MODCOD bank choice of spec 8.1, from the tags of this cycle
   logic [1:0][EpochW-1:0] tag_dist;
@@ -305,13 +311,18 @@ module oc_demod_plan_list
       end
 
       StFill: begin
-        wr_req = (in_wp < in_slots);
+        wr_req = 1'b1;
       end
 
       default: ;
     endcase
   end
 
+  logic [SlotW-1:0] wp_next;
+  logic [SlotW-1:0] wp_after;
+
+  assign wp_next       = in_wp + 1'b1;
+  assign wp_after      = (wr_req && wr_grant) ? wp_next : in_wp;
   assign s_list_tready = rst_n && take_beat;
   assign wr_bank       = in_bank;
   assign wr_addr       = in_base + TableAddrW'(in_wp);
@@ -322,8 +333,8 @@ module oc_demod_plan_list
   assign hdr_bank      = hdr_found ? match_bank : free_bank;
   assign hdr_sf        = beat_sf;
   assign hdr_epoch     = beat_epoch;
-  assign hdr_mc_valid  = hdr_found ? bank_mc_valid[match_bank] : choice_valid;
-  assign hdr_mc        = hdr_found ? bank_mc[match_bank] : (choice_valid && choice);
+  assign hdr_mc_valid  = hdr_found ? bank_mc_valid[bank_at(match_bank)] : choice_valid;
+  assign hdr_mc        = hdr_found ? bank_mc[bank_at(match_bank)] : (choice_valid && choice);
   assign hdr_carrier   = s_list_tdest;
   assign hdr_class     = beat_class;
   assign hdr_base      = TableAddrW'(hdr_total);
@@ -364,7 +375,7 @@ module oc_demod_plan_list
               in_prev_valid <= 1'b0;
               drop_fill     <= 1'b1;
               if (s_list_tlast) begin
-                state <= StFill;
+                state <= StFill;  // every class has 10 slots at least
               end else if (beat_records == '0) begin
                 state <= StDrop;
               end else begin
@@ -381,7 +392,7 @@ module oc_demod_plan_list
 
         StRecords: begin
           if (wr_req && wr_grant) begin
-            in_wp <= in_wp + 1'b1;
+            in_wp <= wp_next;
           end
           if (s_list_tvalid && take_beat) begin
             if (rec_kind_ok) begin
@@ -392,7 +403,8 @@ module oc_demod_plan_list
               in_prev_start <= beat_start;
             end
             if (s_list_tlast) begin
-              state <= StFill;
+              // No fill cycle when the last slot is already written
+              state <= (wp_after == in_slots) ? StIdle : StFill;
             end else if (!rec_kind_ok || (seen_next == in_count)) begin
               state <= StDrop;
             end
@@ -401,16 +413,16 @@ module oc_demod_plan_list
 
         StDrop: begin
           if (s_list_tvalid && s_list_tlast) begin
-            state <= drop_fill ? StFill : StIdle;
+            state <= (drop_fill && (in_wp != in_slots)) ? StFill : StIdle;
           end
         end
 
         StFill: begin
           if (wr_req && wr_grant) begin
-            in_wp <= in_wp + 1'b1;
-          end
-          if (!wr_req) begin
-            state <= StIdle;
+            in_wp <= wp_next;
+            if (wp_next == in_slots) begin
+              state <= StIdle;
+            end
           end
         end
 

@@ -279,7 +279,7 @@ module oc_demod_track_select
   assign accept              = ring.valid && ring.ready;
   assign refuse              = ring.valid && !ring.ready;
 
-  assign read_valid          = request_valid_q;
+  assign read_valid          = request_valid_q && !request_take_q;
   assign read_carrier        = request_carrier_q;
 
   assign estimate.rd_carrier = request_carrier_q;

@@ -19,4 +19,6 @@ rtl/demod/oc_demod_track_symbol.sv
 rtl/demod/oc_demod_track_loop.sv
 rtl/demod/oc_demod_track.sv
 rtl/demod/oc_demod_demap.sv
+dv/demod/checkers/oc_demod_track_checker.sv
+dv/demod/checkers/oc_demod_binds_d.sv
 dv/demod/unit/oc_demod_track/oc_demod_track_tb.sv

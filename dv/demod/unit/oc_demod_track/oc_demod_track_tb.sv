@@ -215,10 +215,19 @@ module oc_demod_track_tb;
   // Estimate array
   // ===========================================================================
   logic      [Carriers-1:0] entry_ready;
+  int                       taken         [Carriers];
+  int                       published     [Carriers];
   burst_t                   entry_burst   [Carriers];
   estimate_t                entry_estimate[Carriers];
   logic                     entry_searched[Carriers];
   logic      [  CountW-1:0] entry_base    [Carriers];
+
+  // Ready while an entry has been written and not yet taken
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      entry_ready[c] = published[c] != taken[c];
+    end
+  end
 
   assign estimate.ready = entry_ready;
 
@@ -231,12 +240,11 @@ module oc_demod_track_tb;
       if (!entry_ready[estimate.take_carrier]) begin
         $error("take of carrier %0d without an estimate", estimate.take_carrier);
       end
-      entry_ready[estimate.take_carrier] <= 1'b0;
+      taken[estimate.take_carrier] <= taken[estimate.take_carrier] + 1;
     end
   end
 
-  int published[Carriers];
-  int created  [Carriers];
+  int created[Carriers];
 
   // Write a carrier's entry once its previous one has been taken
   task automatic publish(burst_case item);
@@ -247,8 +255,7 @@ module oc_demod_track_tb;
     entry_estimate[item.carrier] <= item.estimate;
     entry_searched[item.carrier] <= (item.kind != CaseUnsearched);
     entry_base[item.carrier]     <= CountW'(item.base);
-    entry_ready[item.carrier]    <= 1'b1;
-    published[item.carrier]++;
+    published[item.carrier]      <= published[item.carrier] + 1;
     @(posedge clk);
   endtask
 
@@ -695,7 +702,6 @@ module oc_demod_track_tb;
     cur_sf = 8'h20;
     busy_enable = 1'b0;
     held_pair = 1'b0;
-    entry_ready = '0;
     stored_count = '{default: '0};
     randomize_settings();
     repeat (10) @(posedge clk);

@@ -249,8 +249,8 @@ module oc_demod_track_select
   logic                   request_valid_q;
   slot_e                  request_kind_q;
   carrier_t               request_carrier_q;
-  logic     [  StepW-1:0] request_step_q;
-  count_t                 request_tail_q;
+  logic     [  StepW-1:0] request_step;
+  count_t                 request_tail;
   logic     [StatusW-1:0] request_status_q;
   logic                   request_take_q;
   logic                   accept;
@@ -267,15 +267,18 @@ module oc_demod_track_select
   always_ff @(posedge clk) begin
     request_kind_q    <= pick_kind;
     request_carrier_q <= pick_carrier;
-    request_step_q    <= step_q[pick_carrier];
-    request_tail_q    <= tail_q[pick_carrier];
     request_status_q  <= pick_status;
     request_take_q    <= pick_take;
   end
 
+  // The picked carrier's context is read here, a cycle after the pick, to keep
+  // the wide multiplexers out of the pick stage. Nothing writes it in between.
+  assign request_step        = step_q[request_carrier_q];
+  assign request_tail        = tail_q[request_carrier_q];
+
   assign ring.valid          = request_valid_q && (request_kind_q == SlotStep);
   assign ring.carrier        = request_carrier_q;
-  assign ring.addr           = request_tail_q[RingAddrW-1:0];
+  assign ring.addr           = request_tail[RingAddrW-1:0];
   assign accept              = ring.valid && ring.ready;
   assign refuse              = ring.valid && !ring.ready;
 
@@ -326,7 +329,7 @@ module oc_demod_track_select
   always_ff @(posedge clk) begin
     slot_kind_q    <= request_kind_q;
     slot_carrier_q <= request_carrier_q;
-    slot_step_q    <= request_step_q;
+    slot_step_q    <= request_step;
     slot_status_q  <= request_status_q;
     slot_take_q    <= request_take_q;
   end
@@ -451,12 +454,12 @@ module oc_demod_track_select
         end else if (pick_trailer && pick_carrier == carrier_t'(c)) begin
           state_q[c] <= CarrierDrain;
         end else if (accept && request_carrier_q == carrier_t'(c)) begin
-          step_q[c] <= request_step_q + StepW'(1);
-          tail_q[c] <= request_tail_q + count_t'(1);
-          if (step_closes_block(request_step_q)) begin
+          step_q[c] <= request_step + StepW'(1);
+          tail_q[c] <= request_tail + count_t'(1);
+          if (step_closes_block(request_step)) begin
             held_q[c] <= 1'b1;
           end
-          if (request_step_q == StepW'(LastPilotStep)) begin
+          if (request_step == StepW'(LastPilotStep)) begin
             esn0_wait_q[c] <= 1'b1;
           end
         end

@@ -21,7 +21,7 @@ bind oc_demod_track oc_demod_track_checker u_track_checker (
     .ring_valid         (ring.valid),
     .ring_ready         (ring.ready),
     .ring_carrier       (ring.carrier),
-    .request_tail       (u_select.request_tail_q),
+    .request_tail       (u_select.request_tail),
     .stored             (window.stored),
     .end_fill           (u_select.end_fill_q),
     .end_count          (u_select.end_count_q),

@@ -36,6 +36,7 @@ module oc_demod_track_tb;
     int                cut_at;
     status_e           cut_status;
     int                silent_at;
+    int                first_wait;
     logic       [47:0] beats        [];
     int                x_i          [];
     int                x_q          [];
@@ -318,6 +319,7 @@ module oc_demod_track_tb;
     item.beats_total = 961 + 2 * item.w;
     item.cut_at = -1;
     item.silent_at = -1;
+    item.first_wait = -1;
     item.cut_status = StatusOk;
     if (item.kind == CaseUnsearched) begin
       item.cut_at       = $urandom_range(1, RegionBeats + 2 * item.w - 1);
@@ -400,7 +402,8 @@ module oc_demod_track_tb;
     if (16'(stored_count[item.carrier] - window.tail[item.carrier]) != 0) tail_unread++;
     item.end_status = StatusOk;
     for (b = 0; b < item.beats_total; b++) begin
-      repeat ($urandom_range(lo_spacing, hi_spacing)) @(posedge clk);
+      if (b == 0 && item.first_wait >= 0) repeat (item.first_wait) @(posedge clk);
+      else repeat ($urandom_range(lo_spacing, hi_spacing)) @(posedge clk);
       while (item.silent_at >= 0 && b >= item.silent_at) @(posedge clk);
       if (item.stop) begin
         item.end_status = StatusMissed;
@@ -696,6 +699,69 @@ module oc_demod_track_tb;
     repeat (2000) @(posedge clk);
   endtask
 
+  // Reset in mid-traffic: every burst in flight is lost without output, and
+  // the first window after reset stores its first beat in the first cycle.
+  int   resets;
+  logic reset_q;
+
+  always @(posedge clk) begin
+    reset_q <= !rst_n;
+    if (reset_q && !rst_n && (symbols.valid || llrs.valid)) fail("item valid in reset");
+  end
+
+  task automatic reset_in_traffic();
+    burst_case item;
+    fork
+      begin
+        for (int index = 0; index < TestCarriers; index++) begin
+          automatic int carrier = int'(UsedCarriers[index]);
+          fork
+            run_carrier(carrier, 3, 8'h21);
+          join_none
+        end
+        wait fork;
+      end
+      repeat ($urandom_range(8000, 20000)) @(posedge clk);
+    join_any
+    disable fork;
+
+    rst_n     <= 1'b0;
+    cur_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    resets++;
+    held_pair <= 1'b0;
+    end_queue.delete();
+    symbol_log.delete();
+    for (int c = 0; c < Carriers; c++) begin
+      expected[c].delete();
+      stored_count[c] <= '0;
+      published[c]    <= 0;
+      taken[c]        <= 0;
+      created[c]  = 0;
+      phase_of[c] = 0;
+    end
+    case_count = trailers_seen;
+    rst_n     <= 1'b1;
+    cur_valid <= 1'b1;
+
+    item = new_case(17, 200, 8'h21);
+    item.first_wait = 0;
+    add_case(item);
+    fork
+      run_window(item);
+    join_none
+    for (int index = 0; index < TestCarriers; index++) begin
+      automatic int carrier = int'(UsedCarriers[index]);
+      if (carrier != 17) begin
+        fork
+          run_carrier(carrier, 2, 8'h21);
+        join_none
+      end
+    end
+    wait fork;
+    wait_drained(100_000);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cur_valid = 1'b0;
@@ -730,9 +796,11 @@ module oc_demod_track_tb;
     run_carrier(40, 2, 8'h21);
     wait_drained(100_000);
 
+    lo_spacing = 5;
+    hi_spacing = 12;
+    reset_in_traffic();
+
     busy_enable = 1'b0;
-    lo_spacing  = 5;
-    hi_spacing  = 12;
     silent_carrier();
 
     $display("cases %0d (detected %0d, missed %0d, unsearched %0d), cut %0d", case_count,
@@ -742,6 +810,7 @@ module oc_demod_track_tb;
              trailers_seen, esn0_checked);
     $display("ring reads %0d, refused %0d, windows starting with beats unread %0d", ring_reads,
              ring_refusals, tail_unread);
+    if (resets == 0) fail("no reset in traffic");
     if (trailers_seen != case_count) begin
       fail("not every burst got its trailer");
       foreach (expected[carrier, index]) begin

@@ -336,8 +336,13 @@ module oc_demod_track_tb;
     item.x_q   = new[2 * item.beats_total];
     amplitude  = ($urandom_range(0, 9) == 0) ? 2500 : $urandom_range(150, 1200);
     noise      = $urandom_range(1, 300);
-    phase      = $urandom_range(0, 6283) / 1000.0;
-    step       = ($urandom_range(0, 200) - 100) / 20000.0;
+    // A silent burst has no pilot signal, so its Es/N0 reads -2048
+    if ($urandom_range(0, 19) == 0) begin
+      amplitude = 0;
+      noise     = 0;
+    end
+    phase = $urandom_range(0, 6283) / 1000.0;
+    step  = ($urandom_range(0, 200) - 100) / 20000.0;
     for (int b = 0; b < item.beats_total; b++) begin
       int s_i, s_q;
       s_i = $urandom_range(0, 1) ? amplitude : -amplitude;
@@ -476,6 +481,7 @@ module oc_demod_track_tb;
   int           phase_of      [Carriers];
   int           llr_count     [Carriers];
   int           esn0_checked;
+  int           silent_bursts;
 
   function automatic void fail(string message);
     errors++;
@@ -613,6 +619,7 @@ module oc_demod_track_tb;
             end
             esn0 = (status == StatusOk) ? item.esn0 : 0;
             if (status == StatusOk) esn0_checked++;
+            if (status == StatusOk && esn0 == -2048) silent_bursts++;
             want = pack_trailer(status, Db16W'(esn0), '0, '0);
             if (llrs.beat !== want || llrs.tid !== item.burst.tid ||
                 llrs.class_id !== item.burst.class_id || llrs.bank !== item.burst.bank ||
@@ -808,6 +815,7 @@ module oc_demod_track_tb;
              cut_count);
     $display("items %0d, LLR beats %0d, trailers %0d, Es/N0 checked %0d", items_seen, llrs_seen,
              trailers_seen, esn0_checked);
+    $display("bursts without signal %0d", silent_bursts);
     $display("ring reads %0d, refused %0d, windows starting with beats unread %0d", ring_reads,
              ring_refusals, tail_unread);
     if (resets == 0) fail("no reset in traffic");

@@ -742,8 +742,7 @@ module oc_demod_track_tb;
     for (int c = 0; c < Carriers; c++) begin
       expected[c].delete();
       stored_count[c] <= '0;
-      published[c]    <= 0;
-      taken[c]        <= 0;
+      published[c]    <= taken[c];
       created[c]  = 0;
       phase_of[c] = 0;
     end

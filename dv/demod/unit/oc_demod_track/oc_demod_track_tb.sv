@@ -218,6 +218,7 @@ module oc_demod_track_tb;
   logic      [Carriers-1:0] entry_ready;
   int                       taken         [Carriers];
   int                       published     [Carriers];
+  int                       next_order    [Carriers];
   burst_t                   entry_burst   [Carriers];
   estimate_t                entry_estimate[Carriers];
   logic                     entry_searched[Carriers];
@@ -249,7 +250,7 @@ module oc_demod_track_tb;
 
   // Write a carrier's entry once its previous one has been taken
   task automatic publish(burst_case item);
-    while (entry_ready[item.carrier] || published[item.carrier] != item.order) begin
+    while (entry_ready[item.carrier] || next_order[item.carrier] != item.order) begin
       @(posedge clk);
     end
     entry_burst[item.carrier]    <= item.burst;
@@ -257,6 +258,7 @@ module oc_demod_track_tb;
     entry_searched[item.carrier] <= (item.kind != CaseUnsearched);
     entry_base[item.carrier]     <= CountW'(item.base);
     published[item.carrier]      <= published[item.carrier] + 1;
+    next_order[item.carrier]++;
     @(posedge clk);
   endtask
 
@@ -743,7 +745,8 @@ module oc_demod_track_tb;
       expected[c].delete();
       stored_count[c] <= '0;
       published[c]    <= taken[c];
-      created[c]  = 0;
+      next_order[c] = 0;
+      created[c] = 0;
       phase_of[c] = 0;
     end
     case_count = trailers_seen;

@@ -21,12 +21,13 @@ module oc_demod_demap
   localparam int unsigned NormW = 2 * CoordW + 1;
   localparam int unsigned MetricW = 27;
   localparam int unsigned LlrRawW = MetricW + 1;
-  localparam int unsigned Magnitudes = 7;
-  localparam int unsigned Norms = 5;
+  localparam int unsigned Magnitudes = 8;
+  localparam int unsigned Norms = 8;
 
   typedef logic signed [MetricW-1:0] metric_t;
 
-  // Coordinate magnitudes: 0, 362, 512 and the four 16APSK values
+  // Coordinate magnitudes: 0, 362, 512 and the four 16APSK values, the
+  // tables filled to eight entries so that no index passes their end
   typedef enum logic [2:0] {
     MagZero  = 3'd0,
     Mag362   = 3'd1,
@@ -34,7 +35,8 @@ module oc_demod_demap
     MagDiag  = 3'd3,
     MagNear  = 3'd4,
     MagFar   = 3'd5,
-    MagInner = 3'd6
+    MagInner = 3'd6,
+    MagSpare = 3'd7
   } magnitude_e;
 
   // Point energies: 2 * 362^2, 512^2 and the three 16APSK rings
@@ -43,7 +45,8 @@ module oc_demod_demap
     NormAxis     = 3'd1,
     NormOuter45  = 3'd2,
     NormOuter15  = 3'd3,
-    NormInner    = 3'd4
+    NormInner    = 3'd4,
+    NormSpare    = 3'd5
   } norm_e;
 
   typedef struct packed {
@@ -182,6 +185,7 @@ module oc_demod_demap
     coord_q[MagNear]  <= scaled(14'd15826, r2_q);
     coord_q[MagFar]   <= scaled(14'd4240, r2_q);
     coord_q[MagInner] <= scaled(14'd11585, r1_q);
+    coord_q[MagSpare] <= '0;
   end
 
   // ===========================================================================
@@ -202,6 +206,9 @@ module oc_demod_demap
     norm_q[NormOuter15]  <= NormW'(coord_q[MagNear]) * NormW'(coord_q[MagNear]) +
                             NormW'(coord_q[MagFar]) * NormW'(coord_q[MagFar]);
     norm_q[NormInner] <= (NormW'(coord_q[MagInner]) * NormW'(coord_q[MagInner])) << 1;
+    for (int n = int'(NormSpare); n < Norms; n++) begin
+      norm_q[n] <= '0;
+    end
   end
 
   // ===========================================================================

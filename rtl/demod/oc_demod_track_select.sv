@@ -141,9 +141,13 @@ module oc_demod_track_select
   carrier_t                 node_carrier [Levels+1] [Carriers];
 
   always_comb begin
-    node_valid    = '{default: '0};
-    node_fullness = '{default: '{default: '0}};
-    node_carrier  = '{default: '{default: '0}};
+    for (int level = 0; level <= Levels; level++) begin
+      node_valid[level] = '0;
+      for (int c = 0; c < Carriers; c++) begin
+        node_fullness[level][c] = '0;
+        node_carrier[level][c]  = '0;
+      end
+    end
     for (int c = 0; c < Carriers; c++) begin
       node_valid[0][c]    = step_open[c];
       node_fullness[0][c] = fullness_a[c];

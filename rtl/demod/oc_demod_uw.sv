@@ -252,6 +252,7 @@ module oc_demod_uw
       write_carrier        = hold_carrier;
       write_entry.burst    = hold_burst;
       write_entry.estimate = '0;
+      write_entry.estimate.window = hold_window;
       write_entry.searched = 1'b0;
       write_entry.base     = hold_base;
     end

@@ -38,6 +38,7 @@ module oc_demod_uw_back
     logic signed [Db16W-1:0]   metric;
     logic signed [TimingW-1:0] timing;
     logic [T0W-1:0]            t0;
+    logic [WindowW-1:0]        window;
   } early_t;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +162,7 @@ module oc_demod_uw_back
       early_in.metric <= metric;
       early_in.timing <= TimingW'(16 * (int'(mu_position) - 2 * int'(mu_window)) + int'(mu));
       early_in.t0       <= T0W'(16 * (UwSymbols / 2 - 2 * int'(mu_window) + int'(mu_position)) + int'(mu));
+      early_in.window   <= mu_window;
     end
   end
 
@@ -387,6 +389,7 @@ module oc_demod_uw_back
     out_estimate.t0         = early_out.t0;
     out_estimate.gain       = gain;
     out_estimate.gain_shift = gain_shift;
+    out_estimate.window     = early_out.window;
   end
 
   always_ff @(posedge clk) begin

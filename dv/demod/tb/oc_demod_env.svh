@@ -23,6 +23,14 @@ localparam logic [11:0] RegBank1Mc    = 12'h140;
 localparam logic [1:0]  RespOkay      = 2'b00;
 localparam logic [1:0]  RespSlverr    = 2'b10;
 
+typedef struct {
+  longint      cycle;
+  logic [11:0] addr;
+  logic [31:0] data;
+  logic [1:0]  resp;
+  bit          uncertain;
+} write_item_t;
+
 // MODCOD entry word
 function automatic logic [31:0] modcod_word(int unsigned modulation, int unsigned shift,
                                             int unsigned r1 = 0, int unsigned r2 = 0);
@@ -49,21 +57,14 @@ class oc_demod_env;
   oc_demod_ref_model            model;
   oc_demod_scoreboard           scoreboard;
 
-  // Errors of scoreboards retired at a reset
-  int unsigned                  retired_errors;
   int unsigned                  resets;
-
-  // Reads compared with the model: configuration always, status and
-  // counters only where the test asks
-  bit                           check_dynamic_reads;
 
   // Port monitor state
   logic [11:0]                  write_addr      [$];
   logic [31:0]                  write_data      [$];
-  logic [1:0]                   want_bresp      [$];
+  write_item_t                  writes          [$];
+  longint                       read_cycle      [$];
   logic [11:0]                  read_addr       [$];
-  logic [31:0]                  want_rdata      [$];
-  bit                           read_checked    [$];
   bit                           in_reset        = 1'b1;
   longint                       last_output     = 0;
   longint unsigned              burst_beats;
@@ -88,31 +89,12 @@ class oc_demod_env;
     burst_sink      = new(burst_vif);
     report_sink     = new(report_vif);
     measure         = new(channel);
-    renew_model();
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Model and scoreboard calls
-  // ---------------------------------------------------------------------------
-  function void renew_model();
-    if (scoreboard != null) retired_errors += scoreboard.errors;
-    model      = new();
-    scoreboard = new(model);
-  endfunction
-
-  function logic [1:0] model_write(longint cycle, logic [11:0] addr, logic [31:0] data);
-    bit refused;
-    refused = model.axil_write_error(cycle, addr, data);
-    model.axil_write(cycle, addr, data);
-    return refused ? RespSlverr : RespOkay;
-  endfunction
-
-  function logic [31:0] model_read(longint cycle, logic [11:0] addr);
-    return model.axil_read(cycle, addr);
+    model           = new();
+    scoreboard      = new(model);
   endfunction
 
   function int unsigned errors();
-    return retired_errors + scoreboard.errors + tb_errors;
+    return scoreboard.errors + tb_errors;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -155,14 +137,13 @@ class oc_demod_env;
       tb_cycle = sys.cycle;
       if (!sys.rst_n) begin
         if (!in_reset) begin
-          renew_model();
+          scoreboard.reset(cycle);
           measure.clear_open();
           write_addr.delete();
           write_data.delete();
-          want_bresp.delete();
+          writes.delete();
+          read_cycle.delete();
           read_addr.delete();
-          want_rdata.delete();
-          read_checked.delete();
         end
         in_reset = 1'b1;
         continue;
@@ -192,47 +173,44 @@ class oc_demod_env;
     end
   endtask
 
+  // A write reaches the model in the cycle it is taken, with the response the
+  // model expects, and that response is checked when it comes. Only a bank
+  // write whose outcome the model leaves open waits for the response.
   function void watch_axil(longint cycle);
     if (axil_vif.awvalid && axil_vif.awready) write_addr.push_back(axil_vif.awaddr);
     if (axil_vif.wvalid && axil_vif.wready) write_data.push_back(axil_vif.wdata);
-    if (write_addr.size() > 0 && write_data.size() > 0)
-      want_bresp.push_back(model_write(cycle, write_addr.pop_front(), write_data.pop_front()));
+    if (write_addr.size() > 0 && write_data.size() > 0) begin
+      write_item_t item;
+      item.cycle = cycle;
+      item.addr  = write_addr.pop_front();
+      item.data  = write_data.pop_front();
+      item.resp  = model.axil_write_response(cycle, item.addr, item.data, item.uncertain);
+      if (!item.uncertain) scoreboard.observe_write(cycle, item.addr, item.data, item.resp);
+      writes.push_back(item);
+    end
     if (axil_vif.bvalid && axil_vif.bready) begin
-      if (want_bresp.size() == 0) tb_error("axil", "write response without a write");
+      if (writes.size() == 0) tb_error("axil", "write response without a write");
       else begin
-        logic [1:0] want;
-        want = want_bresp.pop_front();
-        if (axil_vif.bresp !== want)
-          tb_error("axil", $sformatf("bresp %0d, want %0d", axil_vif.bresp, want));
+        write_item_t item;
+        item = writes.pop_front();
+        if (item.uncertain)
+          scoreboard.observe_write(item.cycle, item.addr, item.data, axil_vif.bresp);
+        else if (axil_vif.bresp !== item.resp)
+          tb_error("axil", $sformatf("write %03h <= %08h: bresp %0d, want %0d", item.addr,
+                                     item.data, axil_vif.bresp, item.resp));
       end
     end
 
     if (axil_vif.arvalid && axil_vif.arready) begin
+      read_cycle.push_back(cycle);
       read_addr.push_back(axil_vif.araddr);
-      want_rdata.push_back(model_read(cycle, axil_vif.araddr));
-      read_checked.push_back(predictable(axil_vif.araddr));
     end
     if (axil_vif.rvalid && axil_vif.rready) begin
       if (read_addr.size() == 0) tb_error("axil", "read data without a read");
-      else begin
-        logic [11:0] addr;
-        logic [31:0] want;
-        bit          checked;
-        addr    = read_addr.pop_front();
-        want    = want_rdata.pop_front();
-        checked = read_checked.pop_front();
-        if (axil_vif.rresp !== RespOkay)
-          tb_error("axil", $sformatf("read %03h: rresp %0d", addr, axil_vif.rresp));
-        else if (checked && axil_vif.rdata !== want)
-          tb_error("axil", $sformatf("read %03h: %08h, want %08h", addr, axil_vif.rdata, want));
-      end
+      else
+        scoreboard.observe_read(read_cycle.pop_front(), read_addr.pop_front(), axil_vif.rdata,
+                                axil_vif.rresp);
     end
-  endfunction
-
-  function bit predictable(logic [11:0] addr);
-    if (addr == RegStatus || addr == RegIrqStatus) return check_dynamic_reads;
-    if (addr >= RegCounters && addr < RegCounters + 4 * Counters) return check_dynamic_reads;
-    return 1'b1;
   endfunction
 
   // Cycle of the last beat of each window, for the trailer latency
@@ -336,9 +314,17 @@ class oc_demod_env;
     end
   endtask
 
-  function void final_check();
+  // Counters are read once the block is quiet and the groups are all in
+  task final_check();
+    bit [31:0] values[Counters];
     scoreboard.final_check();
-    scoreboard.summary();
-  endfunction
+    for (int n = 0; n < Counters; n++) begin
+      logic [31:0] data;
+      read_counter(n, data);
+      values[n] = data;
+    end
+    scoreboard.check_counters(values);
+    $display("%s", scoreboard.summary());
+  endtask
 
 endclass

@@ -52,7 +52,7 @@ class oc_demod_channel;
   localparam int  PulseSpan  = 12;
   localparam int  NoiseSpan  = 16;
   localparam int  NoiseTaps  = 2 * NoiseSpan + 1;
-  localparam int  TapBias    = PulseSpan + WindowMax + 2;
+  localparam int  TapBias    = PulseSpan + int'(WindowMax) + 2;
   localparam real Pi         = 3.14159265358979323846;
   localparam real Rolloff    = 0.2;
 
@@ -285,7 +285,7 @@ class oc_demod_channel;
     sum_q = 0.0;
     first = burst.tap_first[p];
     last  = burst.tap_last[p];
-    if (int'(offset) - 16 - last > BurstSymbols - 1 || int'(offset) - 16 - first < 0) begin
+    if (int'(offset) - 16 - last > int'(BurstSymbols) - 1 || int'(offset) - 16 - first < 0) begin
       i = 0.0;
       q = 0.0;
       return;
@@ -293,7 +293,7 @@ class oc_demod_channel;
     for (int j = first; j <= last; j++) begin
       int k;
       k = int'(offset) - 16 - j;
-      if (k >= 0 && k < BurstSymbols) begin
+      if (k >= 0 && k < int'(BurstSymbols)) begin
         sum_i += burst.taps[p][j+TapBias] * burst.symbol_i[k];
         sum_q += burst.taps[p][j+TapBias] * burst.symbol_q[k];
       end

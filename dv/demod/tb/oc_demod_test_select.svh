@@ -37,6 +37,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_registers t = new(env);
       test = t;
     end
+    "channel": begin
+      oc_demod_test_channel t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

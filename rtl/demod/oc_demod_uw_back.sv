@@ -193,11 +193,13 @@ module oc_demod_uw_back
   // ---------------------------------------------------------------------------
   // Segment pairs (1, 0), (2, 1) and (3, 2) share four multipliers over three
   // cycles while the search result is held.
-  logic     [5:0] step;
+  logic     [6:0] step;
   logic           sum_done;
   logic           phase_step;
   corr_t          later;
   corr_t          earlier;
+  corr_t          later_q;
+  corr_t          earlier_q;
   product_t       re_re;
   product_t       im_im;
   product_t       im_re;
@@ -220,16 +222,18 @@ module oc_demod_uw_back
   end
 
   always_ff @(posedge clk) begin
-    re_re    <= ProductW'(later.re) * ProductW'(earlier.re);
-    im_im    <= ProductW'(later.im) * ProductW'(earlier.im);
-    im_re    <= ProductW'(later.im) * ProductW'(earlier.re);
-    re_im    <= ProductW'(later.re) * ProductW'(earlier.im);
-    cross_re <= CrossW'(re_re) + CrossW'(im_im);
-    cross_im <= CrossW'(im_re) - CrossW'(re_im);
-    if (step[1]) begin
+    later_q   <= later;
+    earlier_q <= earlier;
+    re_re     <= ProductW'(later_q.re) * ProductW'(earlier_q.re);
+    im_im     <= ProductW'(later_q.im) * ProductW'(earlier_q.im);
+    im_re     <= ProductW'(later_q.im) * ProductW'(earlier_q.re);
+    re_im     <= ProductW'(later_q.re) * ProductW'(earlier_q.im);
+    cross_re  <= CrossW'(re_re) + CrossW'(im_im);
+    cross_im  <= CrossW'(im_re) - CrossW'(re_im);
+    if (step[2]) begin
       sum_re <= cross_re;
       sum_im <= cross_im;
-    end else if (step[2] || step[3]) begin
+    end else if (step[3] || step[4]) begin
       sum_re <= sum_re + cross_re;
       sum_im <= sum_im + cross_im;
     end
@@ -239,12 +243,12 @@ module oc_demod_uw_back
     if (!rst_n) begin
       step <= '0;
     end else begin
-      step <= {step[4:0], in_valid};
+      step <= {step[5:0], in_valid};
     end
   end
 
-  assign sum_done   = step[4];
-  assign phase_step = step[5];
+  assign sum_done   = step[5];
+  assign phase_step = step[6];
 
   // ---------------------------------------------------------------------------
   // Angles

@@ -32,7 +32,7 @@ module oc_demod_uw_corr
   typedef logic [SquareW-1:0] square_t;
   typedef logic [PowerW-1:0] power_t;
   typedef logic [PowerW:0] pair_power_t;
-  typedef logic signed [UwIndexW-1:0] symbol_t;
+  typedef logic signed [UwIndexW-1:0] uw_index_t;
 
   // Sums and differences of one sample, from which every UW rotation is picked
   typedef struct packed {
@@ -164,16 +164,16 @@ module oc_demod_uw_corr
   end
 
   for (genvar q = 0; q < Pairs; q++) begin : g_span
-    symbol_t early;
-    symbol_t late;
+    uw_index_t early;
+    uw_index_t late;
 
-    assign early = symbol_t'({power_index, 1'b0}) - symbol_t'(q);
-    assign late  = early + symbol_t'(1);
+    assign early = uw_index_t'({power_index, 1'b0}) - uw_index_t'(q);
+    assign late  = early + uw_index_t'(1);
 
     always_ff @(posedge clk) begin
       span[q] <= '{
-          valid_early: (early >= 0) && (early < symbol_t'(UwSymbols)),
-          valid_late: (late >= 0) && (late < symbol_t'(UwSymbols)),
+          valid_early: (early >= 0) && (early < uw_index_t'(UwSymbols)),
+          valid_late: (late >= 0) && (late < uw_index_t'(UwSymbols)),
           segment_early: early[5:4],
           segment_late: late[5:4]
       };

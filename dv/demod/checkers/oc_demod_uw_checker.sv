@@ -89,10 +89,13 @@ module oc_demod_uw_checker
   else $error("region dropped or changed while waiting");
 
   a_region_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {region_valid, region_ready, done}
-  ))
-  else $error("region handshake unknown");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({region_valid, done}))
+  else $error("region valid or done unknown");
+
+  // The queue's carrier may be unknown while it is not valid, and so may ready
+  a_region_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) region_valid |-> !$isunknown(region_ready))
+  else $error("region ready unknown while valid");
 
   a_region_carrier_free :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !open[region_carrier] &&

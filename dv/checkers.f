@@ -5,6 +5,7 @@ dv/checkers/oc_cmd_checker.sv
 dv/checkers/oc_term_checker.sv
 dv/checkers/oc_mcs_checker.sv
 dv/checkers/oc_alloc_checker.sv
+dv/checkers/oc_full_checker.sv
 dv/checkers/oc_place_checker.sv
 dv/checkers/oc_seq_checker.sv
 dv/checkers/oc_out_checker.sv

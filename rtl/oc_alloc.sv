@@ -257,39 +257,36 @@ module oc_alloc
   // ---------------------------------------------------------------------------
   // Group state
   // ---------------------------------------------------------------------------
-  logic                        insert;
-  addr_t                       insert_tid;
-  group_t                      insert_group;
-  logic        [ NumLists-1:0] insert_member;
+  logic                   insert;
+  addr_t                  insert_tid;
+  group_t                 insert_group;
+  logic   [ NumLists-1:0] insert_member;
 
-  logic                        cra_placed;
-  group_t                      cra_placed_group;
-  class_t                      cra_placed_class;
-  logic                        pass_placed;
-  class_t                      pass_placed_class;
+  logic                   cra_placed;
+  group_t                 cra_placed_group;
+  logic                   pass_placed;
 
-  group_t                      group;
-  addr_t                       cursor;
-  addr_t                       pred;
-  logic                        nonempty;
-  logic                        under_limit;
-  logic                        servable;
-  logic                        under_cap;
-  logic        [NumGroups-1:0] eligible;
-  logic                        credit;
-  logic                        credit_spare;
-  group_t                      start_group;
-  class_mask_t                 full;
-  logic                        step;
-  addr_t                       step_cursor;
-  addr_t                       step_pred;
-  logic                        step_empty;
-  logic                        step_granted;
-  logic                        raise;
-  logic                        consume;
-  logic                        clear;
-  logic                        start_set;
-  group_t                      start_value;
+  group_t                 group;
+  addr_t                  cursor;
+  addr_t                  pred;
+  logic                   nonempty;
+  logic                   under_limit;
+  logic                   servable;
+  logic                   under_cap;
+  logic   [NumGroups-1:0] eligible;
+  logic                   credit;
+  logic                   credit_spare;
+  group_t                 start_group;
+  logic                   step;
+  addr_t                  step_cursor;
+  addr_t                  step_pred;
+  logic                   step_empty;
+  logic                   step_granted;
+  logic                   raise;
+  logic                   consume;
+  logic                   clear;
+  logic                   start_set;
+  group_t                 start_value;
 
   oc_alloc_drr #(
       .Terminals(Terminals)
@@ -297,7 +294,6 @@ module oc_alloc
       .clk          (clk),
       .rst_n        (rst_n),
       .begin_plan   (scan_start),
-      .load_free    (cra_start),
       .commit       (commit),
       .tables       (tables),
       .insert       (insert),
@@ -306,8 +302,6 @@ module oc_alloc
       .insert_member(insert_member),
       .placed       (cra_placed || pass_placed),
       .placed_group (cra_placed ? cra_placed_group : group),
-      .placed_class (cra_placed ? cra_placed_class : pass_placed_class),
-      .full         (full),
       .list         (pass_list_sel),
       .group        (group),
       .weighted     (pass_weighted(pass)),
@@ -364,6 +358,23 @@ module oc_alloc
   );
 
   // ---------------------------------------------------------------------------
+  // Full classes
+  // ---------------------------------------------------------------------------
+  // The placer's flags already count the placement it answers, so a class
+  // filled by a response reads full from the next cycle on. A request issued
+  // in the response cycle can still go to that class and miss, which gives
+  // the result of a search that was not skipped.
+  class_mask_t full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full <= '1;
+    end else begin
+      full <= ~burst.free;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Burst requests
   // ---------------------------------------------------------------------------
   oc_burst_if cra_burst ();
@@ -375,10 +386,12 @@ module oc_alloc
   assign cra_burst.req_ready = burst.req_ready && (phase == PhaseCra);
   assign cra_burst.rsp_valid = burst.rsp_valid && (phase == PhaseCra);
   assign cra_burst.rsp = burst.rsp;
+  assign cra_burst.free = burst.free;
 
   assign pass_burst.req_ready = burst.req_ready && (phase == PhasePasses);
   assign pass_burst.rsp_valid = burst.rsp_valid && (phase == PhasePasses);
   assign pass_burst.rsp = burst.rsp;
+  assign pass_burst.free = burst.free;
 
   // ---------------------------------------------------------------------------
   // CRA pass
@@ -394,9 +407,9 @@ module oc_alloc
       .start          (cra_start),
       .done           (cra_done),
       .burst          (cra_burst.alloc),
+      .full           (full),
       .placed         (cra_placed),
       .placed_group   (cra_placed_group),
-      .placed_class   (cra_placed_class),
       .unplaced       (cra_unplaced),
       .unplaced_bursts(cra_unplaced_bursts),
       .entry_en       (cra_entry_en),
@@ -424,7 +437,6 @@ module oc_alloc
       .burst       (pass_burst.alloc),
       .payloads    (tables.modcod_payload),
       .placed      (pass_placed),
-      .placed_class(pass_placed_class),
       .unplaced    (pass_unplaced),
       .entry_en    (pass_entry_en),
       .entry_we    (pass_entry_we),

@@ -17,11 +17,11 @@ module oc_alloc_cra
     output logic done,
 
     oc_burst_if.alloc burst,
+    input class_mask_t full,
 
     // Placements, and the unplaced rest of a terminal in one event
     output logic         placed,
     output group_t       placed_group,
-    output class_t       placed_class,
     output logic         unplaced,
     output burst_count_t unplaced_bursts,
 
@@ -75,6 +75,8 @@ module oc_alloc_cra
   visit_t visit_head;
   logic [VisitCountW-1:0] visit_count;
   class_mask_t first_candidates;
+  class_mask_t first_open;
+  class_mask_t first_skipped;
 
   // Writebacks own the port in the cycle after a terminal finishes
   assign read_grant = walking && !writeback_valid
@@ -107,11 +109,20 @@ module oc_alloc_cra
       entry_rdata.pref_class
   );
 
+  // A full class below the first open one is blocked here without a search,
+  // as its miss would block it. Flags that are a few cycles old at the load
+  // only skip fewer classes.
+  assign first_open = first_candidates & ~full;
+  assign first_skipped = first_candidates & classes_before(first_open);
+
   assign visit_push = read_pending && entry_rdata.present && (entry_rdata.cra_left != '0);
   assign visit_in.tid = pending_tid;
-  assign visit_in.entry = entry_rdata;
-  assign visit_in.has_class = (first_candidates != '0);
-  assign visit_in.first_class = lowest_class(first_candidates);
+  always_comb begin
+    visit_in.entry         = entry_rdata;
+    visit_in.entry.blocked = entry_rdata.blocked | first_skipped;
+  end
+  assign visit_in.has_class = (first_open != '0);
+  assign visit_in.first_class = lowest_class(first_open);
   assign visit_in.first_modcod = class_modcod(entry_rdata.modcod, visit_in.first_class);
   assign visit_in.step = CraSteps[entry_rdata.cra_left];
 
@@ -161,8 +172,10 @@ module oc_alloc_cra
   logic [UnitW-1:0] remainder_sum;
   logic carry;
 
+  // The fallback skips full classes, which are blocked with the class that
+  // missed. The candidates below the class that missed are blocked already.
   assign candidates = entry.usable & ~entry.blocked & classes_from(entry.pref_class);
-  assign fallback = candidates & ~(class_mask_t'(1) << held_req.burst_class);
+  assign fallback = candidates & ~full & ~(class_mask_t'(1) << held_req.burst_class);
   assign fallback_class = lowest_class(fallback);
 
   assign fit = burst.rsp_valid && waiting && burst.rsp.fit;
@@ -206,7 +219,7 @@ module oc_alloc_cra
       end
     end
     if (miss) begin
-      entry_next.blocked = entry.blocked | (class_mask_t'(1) << held_req.burst_class);
+      entry_next.blocked = entry.blocked | (candidates & classes_before(fallback));
     end
   end
 
@@ -280,7 +293,6 @@ module oc_alloc_cra
 
   assign placed       = fit;
   assign placed_group = entry.group;
-  assign placed_class = held_req.burst_class;
 
   // ---------------------------------------------------------------------------
   // Writeback and unplaced count

@@ -14,7 +14,6 @@ module oc_alloc_drr
 
     // Plan control
     input logic begin_plan,
-    input logic load_free,
     input logic commit,
 
     oc_tables_if.user tables,
@@ -26,10 +25,8 @@ module oc_alloc_drr
     input logic   [NumLists-1:0] insert_member,
 
     // Placements
-    input  logic        placed,
-    input  group_t      placed_group,
-    input  class_t      placed_class,
-    output class_mask_t full,
+    input logic   placed,
+    input group_t placed_group,
 
     // Selected list and group
     input  list_e                     list,
@@ -60,8 +57,6 @@ module oc_alloc_drr
     input logic   start_set,
     input group_t start_value
 );
-
-  localparam int unsigned CarrierCountW = $clog2(NumCarriers + 1);
 
   typedef logic [AddrW-1:0] addr_t;
 
@@ -323,55 +318,6 @@ module oc_alloc_drr
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
       eligible[g] = (tables.group_weight[g] != '0) && list_populated[g] && below_cap[g];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Free slots per class
-  // ---------------------------------------------------------------------------
-  logic  [NumClasses-1:0][CarrierCountW-1:0] carrier_counts;
-  logic  [NumClasses-1:0][CarrierCountW-1:0] carrier_counts_q;
-  free_t [NumClasses-1:0]                    free_slots;
-
-  // The active bank is fixed from the swap on, long before the CRA pass
-  // loads the counts, so the carrier count has a free stage of its own.
-  always_comb begin
-    carrier_counts = '0;
-    for (int carrier = 0; carrier < NumCarriers; carrier++) begin
-      for (int k = 0; k < NumClasses; k++) begin
-        if (tables.carrier_enable[carrier] && tables.carrier_class[carrier] == class_t'(k)) begin
-          carrier_counts[k] = carrier_counts[k] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    carrier_counts_q <= carrier_counts;
-  end
-
-  free_t [NumClasses-1:0] free_next;
-
-  always_comb begin
-    free_next = free_slots;
-    for (int k = 0; k < NumClasses; k++) begin
-      if (load_free) begin
-        free_next[k] = free_t'(carrier_counts_q[k]) * free_t'(NumUnits >> k);
-      end else if (placed && placed_class == class_t'(k)) begin
-        free_next[k] = free_slots[k] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_slots <= '0;
-      full       <= '1;
-    end else begin
-      free_slots <= free_next;
-      for (int k = 0; k < NumClasses; k++) begin
-        full[k] <= (free_next[k] == '0);
-      end
     end
   end
 

@@ -23,9 +23,8 @@ module oc_alloc_pass
     input payload_t [NumModcods-1:0] payloads,
 
     // Placements and unplaced bursts
-    output logic   placed,
-    output class_t placed_class,
-    output logic   unplaced,
+    output logic placed,
+    output logic unplaced,
 
     // Demand table port
     output logic                      entry_en,
@@ -367,8 +366,8 @@ module oc_alloc_pass
   // out in full before the choice between them.
   class_mask_t ahead_rest;
   class_mask_t retry_rest;
-  burst_req_t  ahead_second;
-  burst_req_t  retry_second;
+  burst_req_t ahead_second;
+  burst_req_t retry_second;
   class_requests_t ahead_requests;
   class_requests_t retry_requests;
 
@@ -479,23 +478,22 @@ module oc_alloc_pass
     end
   end
 
-  assign placed       = fit;
-  assign placed_class = held_req.burst_class;
+  assign placed      = fit;
 
   // ---------------------------------------------------------------------------
   // RAM ports
   // ---------------------------------------------------------------------------
   // A fetch never meets a writeback or a member fetched ahead, which are the
   // only sources of a visit, so registers alone pick the address.
-  assign entry_en     = fetch || (visit && visit_write);
-  assign entry_we     = visit && visit_write;
-  assign entry_addr   = wb_valid ? wb_tid : (ahead_valid ? ahead.tid : fetch_tid);
-  assign entry_wdata  = visit_entry;
+  assign entry_en    = fetch || (visit && visit_write);
+  assign entry_we    = visit && visit_write;
+  assign entry_addr  = wb_valid ? wb_tid : (ahead_valid ? ahead.tid : fetch_tid);
+  assign entry_wdata = visit_entry;
 
-  assign next_en      = fetch || pred_write;
-  assign next_we      = pred_write;
-  assign next_addr    = (wb_valid || ahead_valid) ? pred : fetch_tid;
-  assign next_wdata   = visit_next;
+  assign next_en     = fetch || pred_write;
+  assign next_we     = pred_write;
+  assign next_addr   = (wb_valid || ahead_valid) ? pred : fetch_tid;
+  assign next_wdata  = visit_next;
 
   // ---------------------------------------------------------------------------
   // Pass sequence

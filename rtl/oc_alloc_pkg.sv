@@ -66,10 +66,8 @@ package oc_alloc_pkg;
 
   // Deficits saturate at the top of this width
   localparam int unsigned DeficitW = 16;
-  localparam int unsigned FreeW = 15;
 
   typedef logic [DeficitW-1:0] deficit_t;
-  typedef logic [FreeW-1:0] free_t;
 
   function automatic list_e pass_list(pass_e pass);
     case (pass)
@@ -161,6 +159,18 @@ package oc_alloc_pkg;
     class_mask_t result;
     for (int k = 0; k < NumClasses; k++) begin
       result[k] = (class_t'(k) < limit);
+    end
+    return result;
+  endfunction
+
+  // Classes below the lowest one in the mask, every class if it is empty
+  function automatic class_mask_t classes_before(class_mask_t mask);
+    class_mask_t result;
+    logic        seen;
+    seen = 1'b0;
+    for (int k = 0; k < NumClasses; k++) begin
+      seen      = seen | mask[k];
+      result[k] = !seen;
     end
     return result;
   endfunction

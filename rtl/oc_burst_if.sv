@@ -5,19 +5,23 @@
 interface oc_burst_if;
   import oc_pkg::*;
 
-  logic       req_valid;
-  logic       req_ready;
-  burst_req_t req;
+  logic        req_valid;
+  logic        req_ready;
+  burst_req_t  req;
 
-  logic       rsp_valid;
-  burst_rsp_t rsp;
+  logic        rsp_valid;
+  burst_rsp_t  rsp;
+
+  // Classes with a free slot, the placement answered in this cycle included
+  class_mask_t free;
 
   modport alloc(
       output req_valid,
       input  req_ready,
       output req,
       input  rsp_valid,
-      input  rsp
+      input  rsp,
+      input  free
   );
 
   modport place(
@@ -25,7 +29,8 @@ interface oc_burst_if;
       output req_ready,
       input  req,
       output rsp_valid,
-      output rsp
+      output rsp,
+      output free
   );
 
   modport monitor(
@@ -33,6 +38,7 @@ interface oc_burst_if;
       input req_ready,
       input req,
       input rsp_valid,
-      input rsp
+      input rsp,
+      input free
   );
 endinterface

@@ -166,6 +166,8 @@ module oc_place
   // ---------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------
+  logic [Classes-1:0] class_free;
+
   oc_place_occ #(
       .Carriers (Carriers),
       .Units    (Units),
@@ -185,8 +187,11 @@ module oc_place
       .take_class    (request.burst_class),
       .take_slot     (slot),
       .take_carrier  (carrier),
-      .take_last     (last)
+      .take_last     (last),
+      .class_free    (class_free)
   );
+
+  assign burst.free = class_mask_t'(class_free);
 
   // ---------------------------------------------------------------------------
   // Row allocation

@@ -31,7 +31,10 @@ module oc_place_occ
     input class_t                   take_class,
     input logic   [   SlotIdxW-1:0] take_slot,
     input logic   [CarrierIdxW-1:0] take_carrier,
-    input logic                     take_last
+    input logic                     take_last,
+
+    // Classes with a free slot after this cycle
+    output logic [Classes-1:0] class_free
 );
 
   // ---------------------------------------------------------------------------
@@ -46,22 +49,34 @@ module oc_place_occ
     localparam int unsigned Slots = Units >> k;
 
     logic [Slots-1:0] free_q;
+    logic [Slots-1:0] free_next;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        free_q <= '0;
-      end else if (clear) begin
-        free_q <= {Slots{|class_carriers[k]}};
+    always_comb begin
+      free_next = free_q;
+      if (clear) begin
+        free_next = {Slots{|class_carriers[k]}};
       end else if (take && take_last && take_class == class_t'(k)) begin
         for (int unsigned j = 0; j < Slots; j++) begin
           if (take_slot == SlotIdxW'(j)) begin
-            free_q[j] <= 1'b0;
+            free_next[j] = 1'b0;
           end
         end
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        free_q <= '0;
+      end else begin
+        free_q <= free_next;
+      end
+    end
+
     assign free[k] = Units'(free_q);
+
+    // Taken from the next state, so that the allocator can register it and
+    // still see a class filled in the response cycle from the next cycle on.
+    assign class_free[k] = |free_next;
   end
 
   for (genvar k = Classes; k < ClassCodes; k++) begin : g_no_class

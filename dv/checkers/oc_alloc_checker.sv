@@ -44,7 +44,20 @@ module oc_alloc_checker
     input logic        visit = 1'b0,
     input logic        visit_placed = 1'b0,
     input logic        visit_unlinked = 1'b0,
-    input class_mask_t full = '0
+    input class_mask_t full = '0,
+
+    // Classes skipped without a search, probed like the above
+    input logic        cra_push = 1'b0,
+    input class_mask_t cra_push_skipped = '0,
+    input logic        cra_miss = 1'b0,
+    input class_t      cra_class = '0,
+    input class_mask_t cra_blocked = '0,
+    input class_mask_t cra_blocked_next = '0,
+    input logic        pass_load_try = 1'b0,
+    input logic        pass_load_idle = 1'b0,
+    input logic        pass_met = 1'b0,
+    input class_mask_t pass_candidates = '0,
+    input class_t      pass_first = '0
 );
 
   localparam int unsigned TidCountW = $clog2(Terminals + 1);
@@ -435,6 +448,45 @@ module oc_alloc_checker
     a_full_ends :
     assert property (@(posedge clk) disable iff (!rst_n) full_wait < 4'(FullLimit))
     else $error("weighted pass still running %0d cycles after every class filled", FullLimit);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Skipped classes
+  // ---------------------------------------------------------------------------
+  // A class is skipped when it is blocked without a request of its own: in
+  // the CRA pass at the read of a terminal and beside a class that missed,
+  // and in the other passes below the class of a loaded visit, or every
+  // candidate of a visit that has none open. Each must be full, and full
+  // means no free slot in the placer, which the top-level checker asserts.
+  class_mask_t cra_skipped;
+  class_mask_t pass_skipped;
+
+  always_comb begin
+    cra_skipped = cra_push ? cra_push_skipped : '0;
+    if (cra_miss) begin
+      cra_skipped |= cra_blocked_next & ~cra_blocked & ~(class_mask_t'(1) << cra_class);
+    end
+    pass_skipped = '0;
+    if (pass_load_try) begin
+      pass_skipped = pass_candidates & classes_below(pass_first);
+    end else if (pass_load_idle && !pass_met) begin
+      pass_skipped = pass_candidates;
+    end
+  end
+
+  if (Probes) begin : g_skip_probes
+    a_skip_full :
+    assert property (@(posedge clk) disable iff (!rst_n) ((cra_skipped | pass_skipped) & ~full) == '0)
+    else
+      $error(
+          "classes %b skipped with a free slot, full %b",
+          $sampled(
+              cra_skipped | pass_skipped
+          ),
+          $sampled(
+              full
+          )
+      );
   end
 
   // ---------------------------------------------------------------------------

@@ -269,7 +269,25 @@ bind oc_alloc oc_alloc_checker #(
     .visit          (u_pass.visit),
     .visit_placed   (u_pass.visit_placed),
     .visit_unlinked (u_pass.visit_unlink),
-    .full           (u_drr.full)
+    .full           (full),
+    .cra_push       (u_cra.visit_push),
+    .cra_push_skipped(u_cra.first_skipped),
+    .cra_miss       (u_cra.miss),
+    .cra_class      (u_cra.held_req.burst_class),
+    .cra_blocked    (u_cra.entry.blocked),
+    .cra_blocked_next(u_cra.entry_next.blocked),
+    .pass_load_try  (u_pass.load_try),
+    .pass_load_idle (u_pass.load_idle),
+    .pass_met       (u_pass.ahead_outlook.met),
+    .pass_candidates(u_pass.ahead_outlook.candidates),
+    .pass_first     (u_pass.ahead_outlook.first)
+);
+
+bind oc_top oc_full_checker u_full_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .full      (u_alloc.full),
+    .free_slots(u_place.u_occ.free)
 );
 
 // The plan buffer writes are taken one cycle late, where write_bank is valid

@@ -238,7 +238,10 @@ package oc_alloc_tb_pkg;
   // alone. Each burst request it expects goes to the placement responder,
   // which compares it with the unit's and hands back its answer. A class
   // with no free slot is blocked without a request, since its search could
-  // not fit. The round-robin state changes only when a plan completes.
+  // not fit. The CRA pass may still search such a class, because the unit
+  // learns that a class is full a cycle after the placement that fills it,
+  // so that request is optional. The round-robin state changes only when a
+  // plan completes.
   localparam int unsigned ModelLists = 3;
   localparam int unsigned ListRbdcIndex = 0;
   localparam int unsigned ListVbdcIndex = 1;
@@ -304,6 +307,7 @@ package oc_alloc_tb_pkg;
 
     // Handshake with the responder
     mailbox #(burst_req_t) expected;
+    bit                    optional      [$];
     mailbox #(burst_rsp_t) responses;
     bit                    cancelled;
     bit                    waiting;
@@ -405,6 +409,7 @@ package oc_alloc_tb_pkg;
       granted_bytes = 0;
       in_passes     = 0;
       expected      = new();
+      optional.delete();
       responses     = new();
       cancelled     = 0;
       waiting       = 0;
@@ -452,6 +457,22 @@ package oc_alloc_tb_pkg;
       return mask;
     endfunction
 
+    // Expected requests that the unit must still make
+    function int unsigned required_left();
+      int unsigned count = 0;
+      foreach (optional[index]) begin
+        if (!optional[index]) count++;
+      end
+      return count;
+    endfunction
+
+    // A full class misses whether it is searched or skipped
+    function void skip_full(int unsigned tid, int k, int unsigned target);
+      void'(expected.try_put(request(tid, k, CatCra, target)));
+      optional.push_back(1'b1);
+      blocked[tid][k] = 1'b1;
+    endfunction
+
     function bit all_full();
       foreach (free_slots[k]) begin
         if (free_slots[k] != 0) return 0;
@@ -486,6 +507,7 @@ package oc_alloc_tb_pkg;
       if (cancelled) return;
       req = request(tid, k, category, target);
       expected.put(req);
+      optional.push_back(1'b0);
       waiting = 1;
       responses.get(rsp);
       waiting = 0;
@@ -556,7 +578,12 @@ package oc_alloc_tb_pkg;
             break;
           end
           for (int k = 0; k < NumClasses && !placed; k++) begin
-            if (candidates(tid) [k]) try_class(tid, k, CatCra, (burst * NumUnits) / count, placed);
+            if (!candidates(tid) [k]) continue;
+            if (free_slots[k] == 0) begin
+              skip_full(tid, k, (burst * NumUnits) / count);
+            end else begin
+              try_class(tid, k, CatCra, (burst * NumUnits) / count, placed);
+            end
           end
           if (cancelled) return;
           if (!placed) unplaced[CatCra]++;

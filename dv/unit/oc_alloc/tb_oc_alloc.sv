@@ -129,7 +129,18 @@ module tb_oc_alloc
       .visit          (u_pass.visit),
       .visit_placed   (u_pass.visit_placed),
       .visit_unlinked (u_pass.visit_unlink),
-      .full           (u_drr.full)
+      .full           (full),
+      .cra_push       (u_cra.visit_push),
+      .cra_push_skipped(u_cra.first_skipped),
+      .cra_miss       (u_cra.miss),
+      .cra_class      (u_cra.held_req.burst_class),
+      .cra_blocked    (u_cra.entry.blocked),
+      .cra_blocked_next(u_cra.entry_next.blocked),
+      .pass_load_try  (u_pass.load_try),
+      .pass_load_idle (u_pass.load_idle),
+      .pass_met       (u_pass.ahead_outlook.met),
+      .pass_candidates(u_pass.ahead_outlook.candidates),
+      .pass_first     (u_pass.ahead_outlook.first)
   );
 
   // ---------------------------------------------------------------------------
@@ -271,8 +282,15 @@ module tb_oc_alloc
   bit          timeline_full   [ Terminals] [NumClasses];
   int unsigned class_free      [NumClasses];
   bit          place_busy;
+  bit          place_optional;
+  class_t      place_rsp_class;
   int unsigned place_countdown;
   burst_rsp_t  place_rsp;
+
+  // Free slots as the placer reports them, from the response on
+  int unsigned free_reported   [NumClasses];
+  int unsigned skipped_full;
+  int unsigned searched_full;
   int unsigned next_row;
 
   // Requests and placements per terminal and category
@@ -320,21 +338,30 @@ module tb_oc_alloc
     return rsp;
   endfunction
 
-  function automatic void check_request(burst_req_t req);
+  // Returns 1 for a request that the model marked optional, which it does
+  // not wait on. An optional request that the unit skipped is dropped.
+  function automatic bit check_request(burst_req_t req);
     burst_req_t expected;
     burst_req_t seen;
-    if (mismatch) return;
-    if (!model.expected.try_get(expected)) begin
-      fail($sformatf("unexpected burst request for tid %0d category %0d", req.tid, req.category));
-      mismatch = 1;
-      return;
+    bit         optional;
+    if (mismatch) return 0;
+    forever begin
+      if (!model.expected.try_get(expected)) begin
+        fail($sformatf("unexpected burst request for tid %0d category %0d", req.tid, req.category));
+        mismatch = 1;
+        return 0;
+      end
+      optional = model.optional.pop_front();
+      seen = req;
+      // The row is only defined once the terminal has one
+      if (expected.row_new) begin
+        seen.row     = '0;
+        expected.row = '0;
+      end
+      if (seen == expected || !optional) break;
+      skipped_full++;
     end
-    seen = req;
-    // The row is only defined once the terminal has one
-    if (expected.row_new) begin
-      seen.row     = '0;
-      expected.row = '0;
-    end
+    if (optional) searched_full++;
     if (seen != expected) begin
       fail($sformatf(
            {
@@ -363,6 +390,7 @@ module tb_oc_alloc
            ));
       mismatch = 1;
     end
+    return optional;
   endfunction
 
   always @(posedge clk) begin
@@ -370,14 +398,16 @@ module tb_oc_alloc
       burst.req_ready <= 1'b0;
       burst.rsp_valid <= 1'b0;
       burst.rsp       <= '0;
+      burst.free      <= '0;
       place_busy = 1'b0;
     end else begin
       burst.rsp_valid <= 1'b0;
       if (burst.rsp_valid) rsp_cycle = cycle;
       if (burst.req_valid && burst.req_ready) begin
         if (place_busy) fail("burst request taken while the placer is busy");
-        check_request(burst.req);
+        place_optional = check_request(burst.req);
         place_rsp = decide(burst.req);
+        place_rsp_class = burst.req.burst_class;
         if (!place_rsp.fit) handbacks++;
         tid_requests[AddrW'(burst.req.tid)][burst.req.category]++;
         class_requests[burst.req.burst_class]++;
@@ -410,14 +440,29 @@ module tb_oc_alloc
           burst.rsp_valid <= 1'b1;
           burst.rsp       <= place_rsp;
           place_busy = 1'b0;
+          if (place_rsp.fit) free_reported[place_rsp_class]--;
           // The model needs the answer before the next clock edge, where the
           // unit may already present the request that depends on it.
-          void'(model.responses.try_put(place_rsp));
+          if (!place_optional) void'(model.responses.try_put(place_rsp));
         end else begin
           place_countdown--;
         end
       end
       burst.req_ready <= !place_busy && chance(knobs.place_ready_percent);
+      for (int k = 0; k < NumClasses; k++) burst.free[k] <= (free_reported[k] != 0);
+    end
+  end
+
+  // A class is skipped only while the unit holds it as full, so at every
+  // point where the unit may skip one, a full class has no free slot.
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_cra.visit_push || u_dut.u_cra.miss || u_dut.u_pass.load_try
+                  || u_dut.u_pass.load_idle)) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        if (u_dut.full[k] && free_reported[k] != 0) begin
+          fail($sformatf("class %0d held full with %0d free slots", k, free_reported[k]));
+        end
+      end
     end
   end
 
@@ -643,7 +688,10 @@ module tb_oc_alloc
     errors_before = errors;
     apply_tables();
     model.begin_plan(target);
-    for (int k = 0; k < NumClasses; k++) class_free[k] = plan_tabs.slots(k);
+    for (int k = 0; k < NumClasses; k++) begin
+      class_free[k]    = plan_tabs.slots(k);
+      free_reported[k] = plan_tabs.slots(k);
+    end
     for (int list = 0; list < NumLists; list++) begin
       for (int unsigned tid = 0; tid < Terminals; tid++) next_shadow[list][tid] = -1;
     end
@@ -724,7 +772,7 @@ module tb_oc_alloc
     if (done_cra_only) begin
       stop_model();
     end else if (!mismatch) begin
-      if (!model.finished || model.expected.num() != 0) begin
+      if (!model.finished || model.required_left() != 0) begin
         fail("plan finished while the model still expects bursts");
       end
       for (int category = CatRbdc; category <= CatFca; category++) begin
@@ -892,7 +940,7 @@ module tb_oc_alloc
     run_plan("every class full", target);
     expect_true(!done_cra_only, "every class full: plan not complete");
     expect_true(model.all_full(), "every class full: the model left free slots");
-    expect_true(u_dut.u_drr.full == '1, "every class full: the unit left free slots");
+    expect_true(u_dut.full == '1, "every class full: the unit left free slots");
     expect_true(unplaced_seen[CatRbdc] != 0, "every class full: no unplaced RBDC burst");
     expect_true(model.stage_requests[StageFca] == 0, "every class full: FCA requests");
     finish_case("every class full", errors_before);
@@ -1482,6 +1530,8 @@ module tb_oc_alloc
     $display("unplaced CRA %0d, RBDC %0d, VBDC %0d, FCA %0d, CRA-only plans %0d",
              unplaced_total[CatCra], unplaced_total[CatRbdc], unplaced_total[CatVbdc],
              unplaced_total[CatFca], cra_only_total);
+    $display("full classes in the CRA pass: %0d skipped, %0d searched after a fill",
+             skipped_full, searched_full);
     $display("tb_oc_alloc: %0d passed, %0d failed", plans_passed, plans_failed);
     if (plans_failed != 0 || errors != 0) $fatal(1, "tb_oc_alloc failed");
     $finish;

@@ -109,6 +109,10 @@ module oc_place_tb;
   int          last_unit_placed;
   int          wrapped_placed;
 
+  // Free slots of each class, counted from the responses
+  int          slots_left       [NumClasses];
+  int          free_checks;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(string message);
@@ -171,6 +175,16 @@ module oc_place_tb;
           end
           last_rsp = burst.rsp;
           responses++;
+
+          // The class flags already count this response's placement
+          if (burst.rsp.fit) slots_left[request.burst_class]--;
+          for (int k = 0; k < NumClasses; k++) begin
+            if (burst.free[k] !== (slots_left[k] != 0)) begin
+              fail($sformatf("class %0d free flag %b with %0d free slots", k, burst.free[k],
+                             slots_left[k]));
+            end
+          end
+          free_checks++;
         end
       end
 
@@ -249,6 +263,10 @@ module oc_place_tb;
     @(posedge clk);
     plan.compute <= 1'b0;
     model.begin_plan(plan_enable, plan_class);
+    foreach (slots_left[k]) slots_left[k] = 0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (plan_enable[c]) slots_left[plan_class[c]] += Units >> plan_class[c];
+    end
     has_row.delete();
     row_of.delete();
     pending_new.delete();
@@ -778,6 +796,7 @@ module oc_place_tb;
             interval_min[m][o], interval_max[m][o], interval_count[m][o]);
       end
     end
+    $display("oc_place_tb: class free flags checked at %0d responses", free_checks);
     $display("oc_place_tb: %0d checks passed", passed);
     if (failed == 0) begin
       $display("oc_place_tb: PASS");

@@ -88,7 +88,8 @@ oc_termcmd_if     oc_cmd and oc_term       Logon and logoff with result codes, s
 oc_esn0_if        oc_term to oc_mcs        Es/N0 reports and logon initialisation
 oc_scan_if        oc_alloc, oc_term,       Scan requests with settlement, snapshots,
                   oc_mcs                   demand records
-oc_burst_if       oc_alloc and oc_place    Burst requests and placement results
+oc_burst_if       oc_alloc and oc_place    Burst requests, placement results and the
+                                           classes with a free slot
 oc_planwr_if      oc_place to oc_out       Plan metadata and entry writes by slot index
 oc_plan_ctrl_if   oc_seq and the others    Start, hold, drain, compute, abort, done, buffers
 oc_event_if       the others to oc_cmd     Counter increments and error events
@@ -222,6 +223,20 @@ needed. A terminal whose classes are all blocked writes back its remaining CRA
 bursts, and the same count goes to UNPLACED_CRA in one counter event, so
 demand that cannot be placed adds no cycles to the pass.
 
+Every pass skips a class that has no free slot on any of its carriers, because
+its search could only fail. The placer reports the classes with a free slot
+on ``oc_burst_if`` (``free``), taken from the next state of its free-slot
+vectors, and oc_alloc registers them as its full flags. A class filled by a
+placement therefore reads full from the cycle after the response. A skipped
+class is blocked exactly as its failed search would have blocked it, so the
+plan and the counters are those of a search of every class. The CRA pass
+chooses a terminal's first class when its entry is read, from the flags of
+that cycle, and each fallback class from the flags of the miss. A request
+made in the cycle of the response that filled its class, or chosen for a
+terminal read before that response, still goes to the placer and fails there.
+Because a class never regains a free slot within a plan, a stale flag can only
+leave a full class unskipped, and a class is skipped only when no fit exists.
+
 The other passes fetch one list member ahead of the visit in flight. The
 member fetched is the successor of that visit, read while its search runs.
 No fetch is made while the visit in flight is its own successor (a list of
@@ -236,9 +251,9 @@ follows in the next cycle, and the next visit can be loaded and its first
 request issued in that same cycle. That decision already counts the
 response. The group's total and its comparisons with the guarantee limit and
 the cap are registered in the response cycle with the placement included,
-and so are the class full flags. The writeback's own empty flag stands in for
-the list state until that state is registered one cycle later. In a weighted
-pass, a writeback that consumes a deficit unit is checked against a deficit
+and so are the class full flags that come from the placer. The writeback's
+own empty flag stands in for the list state until that state is registered
+one cycle later. In a weighted pass, a writeback that consumes a deficit unit is checked against a deficit
 above one instead of above zero. Whether the selected group's list is empty,
 whether the group is below its limit and its cap, and its deficit and weight
 are registered from the group and list of the cycle before, which keeps the
@@ -276,7 +291,12 @@ timeline marks of a placed burst are built in the next cycle from registered
 bounds, and a one-entry pending write then holds the row until the port is
 free. A following request for the same terminal takes the row from either of
 them. Occupancy is kept in flops (320 columns of 64 carriers) with a written
-vector, so nothing is cleared word by word at plan start.
+vector, so nothing is cleared word by word at plan start. A class has a free
+slot while any bit of its free-slot vector is set. The placer reduces the
+next state of each vector, the placement of stage 4 and the plan start
+included, and sends the six bits to oc_alloc, which registers them, so the
+reduction and the port share one cycle and no allocator path starts at the
+port.
 
 6.6 oc_seq and oc_out
 ---------------------
@@ -371,32 +391,38 @@ CRA walk without searches         16,400  A tid that issues no search costs at m
                                           drain, and the rest is hidden behind the searches.
 Searches that place               20,500  At most 4,090 bursts are placed, each search taking
                                           five cycles.
-Searches that fail                245,800 A failed search blocks its class for the terminal, so
-                                          at most 6 x 8,192 fail, at five cycles each.
+Searches that fail                124,800 A failed search blocks its class for the terminal, and
+                                          a class without a free slot is skipped. A search can
+                                          then fail only for a terminal that holds a burst (at
+                                          most 4,090) or is seeded at unit 0 (at most 64), or
+                                          for one of at most three CRA requests per class that
+                                          were chosen before the class filled. That gives at
+                                          most 6 x 4,154 + 18 failures, at five cycles each.
 Visits without a search           73,800  A member is unlinked at most once per list, and such a
                                           visit takes three cycles, for 3 x 8,192 visits.
 Writebacks after a search         53,300  A visit of the later passes that searches ends one
                                           cycle after its last response, in its writeback, and
                                           the next request follows in that cycle at the
                                           earliest. At most 4,090 such visits place and
-                                          6 x 8,192 end on a failed search.
+                                          24,942 end on a failed search.
 Weighted rounds of one burst      29,302  Serving a group costs seven cycles beside its
                                           searches, once per placed burst or emptied list, for
                                           7 x (4,090 + 3 x 32) cycles.
 Group and pass changes            400     Each guarantee pass takes four cycles per group, and
                                           every pass two cycles to start and end.
-Total                             460,502
+Total                             315,302
 ================================= ======= =====================================================
 
-The load that comes nearest to the bound gives every terminal all six classes
-and more CRA bursts than the slots can hold. The CRA pass searches a class
-even when it has no free slot left, and such a search fails and blocks the
-class, so every terminal fails exactly once in each class. That load makes
-6 x 8,192 failed searches beside the 4,090 that place. Both guarantee passes
+The failed searches are the largest row, and they need terminals that hold
+bursts and find every free slot of a class blocked by their own guard. The
+every_class load of the top-level test worst_plan gives every terminal all
+six classes and more CRA bursts than the 4,090 slots on 19 carriers hold.
+Once the slots are taken, every later terminal finds each class full and
+costs only its read and its writeback in the CRA pass. Both guarantee passes
 then visit and unlink every member of the RBDC and VBDC lists without a
-search, and the weighted passes find every class full. By the costs above it
-takes about 332,700 cycles. The every_class load of the top-level test
-worst_plan, at full size on 4,090 slots, measured 331,947 cycles.
+search, and the weighted passes find every class full. At full size that
+load measured 103,471 cycles, and the first load of worst_plan, which floods
+class 5 on 64 carriers, measured 149,512.
 
 At 400 MHz a cycle is 2.5 ns, and at the slow corner a 32-bit add takes about
 1.1 ns and a 16 x 16 multiply about 1.5 ns. The wide reductions of the search,

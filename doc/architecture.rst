@@ -167,7 +167,9 @@ because oc_mcs takes one report per cycle except while a scan runs, and no
 command reaches the store then. Ingest ready is therefore low for exactly one
 cycle per LOGON or LOGOFF that reaches the store. The command block answers
 RANGE itself, so only commands answered OK, TID_BUSY or TID_ABSENT reach it.
-Outside reset, the sweep and the hold nothing else lowers ingest ready.
+The executor offers the next command only after the store has answered the
+last one, so two of these cycles are at least nine cycles apart (test
+logon_spacing). Outside reset, the sweep and the hold nothing else lowers ingest ready.
 
 A VBDC message that takes the backlog over VBDC_LIMIT sets it to the limit and
 reports the excess in one event. A full backlog and a full message over a

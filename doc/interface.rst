@@ -334,8 +334,9 @@ that is out of range, absent or leaving, or an ESN0 message with a class above
 also low for exactly one cycle each time a LOGON or LOGOFF reaches the
 terminal store, that is each one answered OK, TID_BUSY or TID_ABSENT, because
 the command takes that cycle's slot of the store. A LOGON or LOGOFF answered
-RANGE does not reach the store and does not lower it. Otherwise the port takes one message per cycle,
-including consecutive messages for one terminal.
+RANGE does not reach the store and does not lower it. Between two of these
+cycles, ready is high for at least one cycle. Otherwise the port takes one
+message per cycle, including consecutive messages for one terminal.
 
 7 Plan Computation
 ==================

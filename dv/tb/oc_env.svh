@@ -37,7 +37,7 @@ class oc_env;
     axil             = new(axil_vif);
     ingest           = new(ingest_vif);
     hub              = new(hub_vif);
-    monitor          = new(terminals, hub_vif, ingest_vif);
+    monitor          = new(hub_vif, ingest_vif);
     scoreboard       = new();
     plan_sink        = new(plan_vif, scoreboard);
     list_sink        = new(list_vif, scoreboard);
@@ -157,6 +157,7 @@ class oc_env;
     want.tag    = next_tag;
     want.opcode = opcode_e'(opcode);
     want.code   = model.execute(opcode, arg0, arg1);
+    if ((opcode == OpLogon || opcode == OpLogoff) && want.code != RcRange) monitor.store_pushed++;
     tb_note(
         2, "command", $sformatf(
         "tag %0d op %0d arg0 %08h arg1 %08h: %s", next_tag, opcode, arg0, arg1, rc_name(want.code)
@@ -561,8 +562,8 @@ class oc_env;
         plan_sink.ready.stalls, plan_sink.ready.stalled_cycles, list_sink.ready.stalls,
         list_sink.ready.stalled_cycles, last_plan_cycles);
     $display("VBDC conservation checked %0d times", vbdc_checks);
-    $display("plan starts seen at the ingest port %0d, ingest ready low outside a scan %0d times",
-             monitor.start_count, monitor.short_stalls);
+    $display("plan starts seen at the ingest port %0d, ingest ready low for one cycle %0d times",
+             monitor.start_count, monitor.store_stalls);
     $display("control outputs checked known in %0d cycles out of reset", tb_known_checks);
     if (tb_errors == 0) $display("PASS %s", tb_test_name);
     else $display("FAIL %s with %0d errors", tb_test_name, tb_errors);

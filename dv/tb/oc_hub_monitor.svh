@@ -34,20 +34,18 @@ class oc_hub_monitor;
   plan_start_t            starts           [$];
   int unsigned            start_count;
   bit                     ready_q;
-
-  // Low runs of ingest ready shorter than a scan are not plan starts
-  int unsigned            min_hold;
   int unsigned            low_cycles;
-  bit                     fell;
-  bit                     candidate;
-  plan_start_t            pending;
-  int unsigned            short_stalls;
+  plan_start_t            fall;
 
-  function new(int unsigned terminals, virtual oc_hub_tb_if hub_vif,
-               virtual oc_ingest_tb_if ingest_vif);
+  // LOGON and LOGOFF pushed that reach the store, and single low cycles seen
+  int unsigned            store_pushed;
+  int unsigned            store_seen;
+  bit                     store_due;
+  int unsigned            store_stalls;
+
+  function new(virtual oc_hub_tb_if hub_vif, virtual oc_ingest_tb_if ingest_vif);
     this.hub_vif    = hub_vif;
     this.ingest_vif = ingest_vif;
-    min_hold        = terminals / 2;
     clear();
   endfunction
 
@@ -61,15 +59,12 @@ class oc_hub_monitor;
     ticks_since_sync = 0;
     ready_q          = 1'b0;
     low_cycles       = 0;
-    fell             = 1'b0;
-    candidate        = 1'b0;
+    store_pushed     = 0;
+    store_seen       = 0;
   endfunction
 
   // The block samples at the rising edge, so the middle of each cycle shows
-  // the inputs it will take next and the outputs of the cycle itself. Ingest
-  // ready falls in the start cycle of every plan and stays low for the scan.
-  // A start is queued at once, so that a prediction made early in the scan
-  // finds it, and taken back when ready rises again within min_hold cycles.
+  // the inputs it will take next and the outputs of the cycle itself.
   task run();
     forever begin
       @(negedge hub_vif.clk);
@@ -83,39 +78,41 @@ class oc_hub_monitor;
     end
   endtask
 
+  // Ingest ready falls in the start cycle of every plan and stays low until
+  // the scan ends. A LOGON or LOGOFF lowers it for one cycle, and two of those
+  // cycles are never adjacent, so a fall that lasts a second cycle is a start.
+  // A store cycle can still come directly before the start cycle. When one
+  // may be due and the two cycles lie in different superframes, the start
+  // superframe cannot be told and the run is flagged.
   function void watch_ready(bit ready);
-    if (!ready) low_cycles++;
-    if (ready_q && !ready) fell = 1'b1;
+    plan_start_t next;
 
-    if (ready_q && !ready && time_valid) begin
-      pending   = '{cycle: tb_cycle, sf: current_sf, unit: unit};
-      candidate = 1'b1;
-      starts.push_back(pending);
+    if (!ready) low_cycles++;
+    if (ready_q && !ready) begin
+      fall      = '{cycle: tb_cycle, sf: current_sf, unit: unit};
+      store_due = store_pushed > store_seen;
     end
-    if (candidate && low_cycles >= min_hold) begin
-      candidate = 1'b0;
+
+    if (low_cycles == 2 && fall.cycle + 1 == tb_cycle && time_valid) begin
+      next = '{cycle: tb_cycle, sf: current_sf, unit: unit};
+      if (store_due && next.sf != fall.sf)
+        tb_error("monitor", $sformatf(
+                 "ingest ready fell in cycle %0d at the end of superframe %06h with a LOGON or LOGOFF due, so the plan start superframe is unknown",
+                 fall.cycle,
+                 fall.sf
+                 ));
+      starts.push_back(fall);
       start_count++;
       tb_note(2, "monitor", $sformatf(
-              "plan start in superframe %06h unit %0d", pending.sf, pending.unit));
+              "plan start in superframe %06h unit %0d", fall.sf, fall.unit));
     end
 
-    if (ready && fell && low_cycles < min_hold) begin
-      short_stalls++;
-      tb_note(2, "monitor", $sformatf("ingest ready low for %0d cycles", low_cycles));
-      if (candidate) begin
-        if (starts.size() > 0 && starts[$].cycle == pending.cycle) void'(starts.pop_back());
-        else tb_error("monitor", $sformatf(
-                      "ingest ready low for %0d cycles from cycle %0d, already taken as a plan start",
-                      low_cycles,
-                      pending.cycle
-                      ));
-      end
+    if (ready && low_cycles == 1 && ready_q == 1'b0) begin
+      store_seen++;
+      store_stalls++;
+      tb_note(2, "monitor", "ingest ready low for one cycle");
     end
-    if (ready) begin
-      low_cycles = 0;
-      fell       = 1'b0;
-      candidate  = 1'b0;
-    end
+    if (ready) low_cycles = 0;
     ready_q = ready;
   endfunction
 

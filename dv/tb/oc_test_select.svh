@@ -145,6 +145,10 @@ task automatic run_test(oc_env env);
       oc_test_ingest_ready t = new(env);
       test = t;
     end
+    "logon_spacing": begin
+      oc_test_logon_spacing t = new(env);
+      test = t;
+    end
     "no_carrier": begin
       oc_test_no_carrier t = new(env);
       test = t;

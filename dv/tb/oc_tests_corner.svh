@@ -1144,3 +1144,94 @@ class oc_test_ingest_ready extends oc_test;
   endtask
 
 endclass
+
+// =============================================================================
+// LOGON and LOGOFF queued back to back
+// =============================================================================
+class oc_test_logon_spacing extends oc_test;
+
+  longint unsigned low_at      [$];
+  bit              counting;
+  bit              stop_messages;
+
+  function new(oc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    cfg.stall_ppm  = 0;
+    cfg.ingest_gap = 0;
+    cfg.axi_delay  = 0;
+  endfunction
+
+  task record_low();
+    forever begin
+      @(negedge env.sys.clk);
+      if (counting && env.sys.rst_n && env.ingest.vif.tready !== 1'b1) low_at.push_back(tb_cycle);
+    end
+  endtask
+
+  // Es/N0 reports at full rate take a credit of the store each, as a LOGON does
+  task messages();
+    while (!stop_messages) env.send_esn0(urand_range(8, 15), int'(urand_range(0, 300)) - 100, 0);
+  endtask
+
+  virtual task body();
+    int unsigned stores = 0;
+    int unsigned closest = 0;
+
+    // No hub time, so no plan starts and nothing holds the port
+    bring_up();
+    for (int unsigned tid = 8; tid < 16; tid++) env.oc_logon(tid, 1, 64, 200, 0);
+    env.collect_responses();
+    fork
+      record_low();
+    join_none
+    counting      = 1'b1;
+    stop_messages = 1'b0;
+    fork
+      messages();
+    join_none
+
+    // Modcod restages keep the executor busy while the terminal commands
+    // queue up behind them, so these then run with no gap in the queue
+    // (at most 15 commands, or push waits for the responses).
+    restage_ladder(4);
+    env.oc_logon(16, 2, 64, 0, 0);
+    env.oc_logon(17, 2, 64, 0, 1);
+    env.oc_logon(16, 2, 64, 0, 0);
+    env.oc_logoff(16);
+    env.oc_logon(cfg.terminals, 2, 64, 0, 0);
+    env.oc_logoff(18);
+    env.oc_logoff(17);
+    env.oc_logoff(17);
+    env.oc_logon(16, 2, 64, 0, 0);
+    env.oc_logon(19, 2, 64, 0, 3);
+    env.oc_logoff(19);
+    foreach (env.want_responses[i])
+      if (env.want_responses[i].opcode inside {OpLogon, OpLogoff} &&
+          env.want_responses[i].code != RcRange)
+        stores++;
+    env.collect_responses();
+    repeat (20) @(posedge env.sys.clk);
+    stop_messages = 1'b1;
+    repeat (20) @(posedge env.sys.clk);
+    counting = 1'b0;
+
+    // One low cycle per store access, never two adjacent
+    if (low_at.size() != stores)
+      tb_error("spacing", $sformatf("ingest ready low %0d cycles for %0d LOGON and LOGOFF",
+                                    low_at.size(), stores));
+    for (int unsigned i = 1; i < low_at.size(); i++) begin
+      int unsigned gap = int'(low_at[i] - low_at[i-1]);
+      if (closest == 0 || gap < closest) closest = gap;
+      if (gap < 2)
+        tb_error("spacing", $sformatf("ingest ready low in cycles %0d and %0d", low_at[i-1],
+                                      low_at[i]));
+    end
+    $display("spacing figure: %0d LOGON and LOGOFF, ready low %0d cycles, closest %0d cycles apart",
+             stores, low_at.size(), closest);
+    env.finish();
+  endtask
+
+endclass

@@ -85,7 +85,7 @@ class oc_hub_monitor;
   // may be due and the two cycles lie in different superframes, the start
   // superframe cannot be told and the run is flagged.
   function void watch_ready(bit ready);
-    plan_start_t next;
+    plan_start_t second;
 
     if (!ready) low_cycles++;
     if (ready_q && !ready) begin
@@ -94,8 +94,8 @@ class oc_hub_monitor;
     end
 
     if (low_cycles == 2 && fall.cycle + 1 == tb_cycle && time_valid) begin
-      next = '{cycle: tb_cycle, sf: current_sf, unit: unit};
-      if (store_due && next.sf != fall.sf)
+      second = '{cycle: tb_cycle, sf: current_sf, unit: unit};
+      if (store_due && second.sf != fall.sf)
         tb_error("monitor", $sformatf(
                  "ingest ready fell in cycle %0d at the end of superframe %06h with a LOGON or LOGOFF due, so the plan start superframe is unknown",
                  fall.cycle,

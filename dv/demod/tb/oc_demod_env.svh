@@ -158,6 +158,7 @@ class oc_demod_env;
         sample_beats++;
         model.sample_beat(cycle, sample_vif.tdata, sample_vif.tuser);
         note_window_end(cycle, sample_vif.tuser);
+        measure.sample(sample_vif.tuser[5:0], sample_vif.tuser[13:6], sample_vif.tuser[32:14]);
       end
       if (burst_vif.tvalid && burst_vif.tready) begin
         burst_beats++;
@@ -280,23 +281,32 @@ class oc_demod_env;
   // Lists of the superframes are queued at once and go out up to the lead
   // ahead of the samples. The samples wait until the first superframe's lists
   // are in.
-  task run_superframes(int unsigned first_sf, int unsigned count, int unsigned step = 1);
-    int unsigned  numbers[$];
-    oc_demod_list built[$];
-    int unsigned  first_lists;
-    int unsigned  sent_before;
-
+  function void build_superframes(int unsigned first_sf, int unsigned count,
+                                  ref int unsigned numbers[$], ref oc_demod_list built[$]);
     for (int unsigned n = 0; n < count; n++) begin
-      numbers.push_back((first_sf + n * step) & 24'hFFFFFF);
+      numbers.push_back((first_sf + n) & 24'hFFFFFF);
       plan.build(numbers[n], built);
-      if (n == 0) first_lists = built.size();
     end
-    if (!samples.busy()) samples.current_sf = first_sf & 24'hFFFFFF;
+  endfunction
+
+  task run_built(int unsigned numbers[$], oc_demod_list built[$]);
+    int unsigned first_lists;
+    int unsigned sent_before;
+    first_lists = 0;
+    foreach (built[i]) if (built[i].sf == numbers[0]) first_lists++;
+    if (!samples.busy()) samples.current_sf = numbers[0];
     sent_before = lists.lists;
     foreach (built[i]) lists.add(built[i]);
     while (lists.lists - sent_before < first_lists && sys.rst_n) @(posedge sys.clk);
     samples.start(numbers);
     while (samples.busy() && sys.rst_n) @(posedge sys.clk);
+  endtask
+
+  task run_superframes(int unsigned first_sf, int unsigned count);
+    int unsigned  numbers[$];
+    oc_demod_list built[$];
+    build_superframes(first_sf, count, numbers, built);
+    run_built(numbers, built);
   endtask
 
   // Waits until the sources are done and the outputs have been quiet a while

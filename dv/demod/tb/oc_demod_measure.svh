@@ -27,6 +27,14 @@ class oc_demod_measure;
   longint          latency_max;
   int unsigned     latency_count;
 
+  // Ring occupancy seen from the ports: newest beat taken per carrier against
+  // the oldest tap of each LLR beat as it leaves. The pipeline's own delay is
+  // counted in, so this is an upper bound.
+  int              newest      [Carriers];
+  logic [7:0]      newest_sf   [Carriers];
+  int              occupancy_max;
+  int              occupancy_carrier;
+
   // Sums by name: count, sum and sum of squares
   longint unsigned count       [string];
   real             sum         [string];
@@ -38,10 +46,36 @@ class oc_demod_measure;
 
   function new(oc_demod_channel channel);
     this.channel = channel;
+    clear_open();
   endfunction
 
   function void clear_open();
     foreach (open[c]) open[c] = 1'b0;
+    foreach (newest[c]) newest[c] = -1;
+  endfunction
+
+  function void sample(int unsigned carrier, logic [7:0] sf, int unsigned symbol);
+    newest[carrier]    = symbol;
+    newest_sf[carrier] = sf;
+  endfunction
+
+  function void occupancy(int unsigned carrier, int unsigned symbol);
+    int unsigned data_symbol;
+    int          t0;
+    int          position;
+    int          oldest;
+    int          slot;
+    if (header[carrier][61:59] != 0 || newest[carrier] < 0) return;
+    if (newest_sf[carrier] != header[carrier][29:22]) return;
+    data_symbol = 64 + 64 * (symbol / 56) + 8 + symbol % 56;
+    t0          = sext(32'(estimate[carrier][46:37]), 10) + 512;
+    position    = (t0 >> 4) + 2 * int'(data_symbol);
+    slot        = header[carrier][21:13] >> estimate[carrier][61:59];
+    oldest      = slot * 1024 + ((position - 1) >> 1);
+    if (newest[carrier] - oldest + 1 > occupancy_max) begin
+      occupancy_max     = newest[carrier] - oldest + 1;
+      occupancy_carrier = carrier;
+    end
   endfunction
 
   function void add(string name, real value);
@@ -113,6 +147,7 @@ class oc_demod_measure;
     int unsigned         width;
     burst = truth[carrier];
     llr_count[carrier]++;
+    if (data[41:32] < DataSymbols) occupancy(carrier, data[41:32]);
     if (burst == null || !burst.present) return;
     symbol = data[41:32];
     if (symbol >= DataSymbols) return;

@@ -14,6 +14,11 @@ class oc_demod_list;
   logic [63:0] beats  [$];
   bit          faulty;
 
+  // Beats from release_beat on are held back until the samples of the list's
+  // superframe reach release_symbol of its carrier, when that is not negative
+  int unsigned release_beat;
+  int          release_symbol = -1;
+
   // Cycles the list waited on s_list_tready, and its superframe distance then
   longint      first_offer = -1;
   longint      taken_cycle = -1;
@@ -52,8 +57,10 @@ endclass
 // -----------------------------------------------------------------------------
 class oc_demod_plan;
 
-  // Class of each carrier, -1 when off
+  // Class of each carrier, -1 when off. A carrier without list sends
+  // samples all the same.
   int               class_of   [Carriers];
+  bit               no_list    [Carriers];
 
   // Simulated part of each superframe, in class-0 slots
   int unsigned      span_slots = 2;
@@ -77,11 +84,12 @@ class oc_demod_plan;
 
   function new(oc_demod_channel channel);
     this.channel = channel;
-    foreach (class_of[c]) class_of[c] = -1;
+    clear();
   endfunction
 
   function void clear();
     foreach (class_of[c]) class_of[c] = -1;
+    foreach (no_list[c]) no_list[c] = 1'b0;
   endfunction
 
   function int unsigned slots_of(int unsigned carrier);
@@ -129,7 +137,7 @@ class oc_demod_plan;
     for (int c = 0; c < Carriers; c++) begin
       oc_demod_list list;
       int unsigned  count;
-      if (class_of[c] < 0) continue;
+      if (class_of[c] < 0 || no_list[c]) continue;
       list          = new();
       list.carrier  = c;
       list.sf       = sf & 24'hFFFFFF;

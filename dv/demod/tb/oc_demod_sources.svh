@@ -14,7 +14,7 @@ typedef enum int {
 // -----------------------------------------------------------------------------
 class oc_demod_sample_source;
 
-  localparam int unsigned WheelSize = 2048;
+  localparam int unsigned WheelSize = 8192;
   localparam int unsigned RateSpan  = 4096;
   localparam int unsigned RateLimit = 2200;
 
@@ -31,6 +31,9 @@ class oc_demod_sample_source;
 
   // Set by the environment for the edge that releases reset
   bit                           release_next;
+
+  // Cycles by which each class starts late in every superframe, below 7,000
+  int unsigned                  class_delay  [6];
 
   // Per carrier
   int unsigned                  next_symbol  [Carriers];
@@ -119,7 +122,7 @@ class oc_demod_sample_source;
       period         = 25 << plan.class_of[c];
       next_symbol[c] = 0;
       end_symbol[c]  = plan.span_symbols(c);
-      due[c]         = now + 1 + urand_range(0, period - 1);
+      due[c]         = now + 1 + class_delay[plan.class_of[c]] + urand_range(0, period - 1);
       wheel[due[c] % WheelSize].push_back(c);
       carriers_left++;
     end
@@ -282,10 +285,16 @@ class oc_demod_list_source;
     return current != null || queue.size() > 0;
   endfunction
 
+  function bit released(oc_demod_list list);
+    return samples.started && samples.current_sf == list.sf &&
+           int'(samples.next_symbol[list.carrier]) >= list.release_symbol;
+  endfunction
+
   // Superframes ahead of the sample input that a list may be sent at
   function bit allowed(oc_demod_list list);
     logic [23:0] ahead;
-    if (ignore_lead || !samples.started) return 1'b1;
+    if (list.release_symbol >= 0 && list.release_beat == 0) return released(list);
+    if (ignore_lead) return 1'b1;
     ahead = 24'(list.sf - samples.current_sf);
     return ahead <= lead || ahead[23];
   endfunction
@@ -325,7 +334,9 @@ class oc_demod_list_source;
         current = queue.pop_front();
         index   = 0;
       end
-      if (current != null && !chance(gap_percent)) begin
+      if (current != null && !chance(gap_percent) &&
+          !(current.release_symbol >= 0 && index >= current.release_beat && !released(current)))
+      begin
         vif.tdata  <= current.beats[index];
         vif.tdest  <= CarrierW'(current.carrier);
         vif.tlast  <= index == current.beats.size() - 1;

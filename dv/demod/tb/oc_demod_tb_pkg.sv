@@ -19,6 +19,8 @@ package oc_demod_tb_pkg;
   `include "oc_demod_env.svh"
   `include "oc_demod_test_base.svh"
   `include "oc_demod_tests.svh"
+  `include "oc_demod_tests_errors.svh"
+  `include "oc_demod_tests_targets.svh"
   `include "oc_demod_tests_channel.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -35,6 +35,7 @@ class oc_demod_test;
     void'($value$plusargs("STALL_PPM=%d", stall_ppm));
     void'($value$plusargs("STALL_MAX=%d", stall_max));
     void'($value$plusargs("MAX_CYCLES=%d", tb_max_cycles));
+    void'($value$plusargs("MESSAGES=%d", env.scoreboard.max_messages));
   endfunction
 
   function void apply_knobs();
@@ -74,6 +75,7 @@ class oc_demod_test;
     env.final_check();
     env.measure.print_statuses();
     check();
+    check_latency();
     finish();
   endtask
 
@@ -84,6 +86,15 @@ class oc_demod_test;
              env.sample_beats, env.list_beats, env.burst_beats, env.reports, tb_cycle);
     if (errors == 0) $display("PASS %s", tb_test_name);
     else $display("FAIL %s: %0d errors", tb_test_name, errors);
+  endfunction
+
+  // Trailer latency holds only while the output is always ready
+  function void check_latency();
+    if (env.measure.latency_count == 0) return;
+    tb_figure({tb_test_name, "_trailer_latency_max"}, $sformatf("%0d", env.measure.latency_max));
+    if (burst_ready >= 100 && stall_ppm == 0 && env.measure.latency_max > 4096)
+      tb_error("latency", $sformatf("trailer %0d cycles after the last beat of its window",
+                                    env.measure.latency_max));
   endfunction
 
   // Status counts expected of every burst group

@@ -37,6 +37,82 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_registers t = new(env);
       test = t;
     end
+    "late": begin
+      oc_demod_test_late t = new(env);
+      test = t;
+    end
+    "gap": begin
+      oc_demod_test_gap t = new(env);
+      test = t;
+    end
+    "silent": begin
+      oc_demod_test_silent t = new(env);
+      test = t;
+    end
+    "bad_beats": begin
+      oc_demod_test_bad_beats t = new(env);
+      test = t;
+    end
+    "list_rules": begin
+      oc_demod_test_list_rules t = new(env);
+      test = t;
+    end
+    "list_hold": begin
+      oc_demod_test_list_hold t = new(env);
+      test = t;
+    end
+    "output_drop": begin
+      oc_demod_test_output_drop t = new(env);
+      test = t;
+    end
+    "window_write": begin
+      oc_demod_test_window_write t = new(env);
+      test = t;
+    end
+    "epochs": begin
+      oc_demod_test_epochs t = new(env);
+      test = t;
+    end
+    "sf_wrap": begin
+      oc_demod_test_sf_wrap t = new(env);
+      test = t;
+    end
+    "psk8_random": begin
+      oc_demod_test_psk8_random t = new(env);
+      test = t;
+    end
+    "apsk16_random": begin
+      oc_demod_test_apsk16_random t = new(env);
+      test = t;
+    end
+    "detect": begin
+      oc_demod_test_detect t = new(env);
+      test = t;
+    end
+    "false_detect": begin
+      oc_demod_test_false_detect t = new(env);
+      test = t;
+    end
+    "estimation": begin
+      oc_demod_test_estimation t = new(env);
+      test = t;
+    end
+    "esn0_sweep": begin
+      oc_demod_test_esn0_sweep t = new(env);
+      test = t;
+    end
+    "ber_qpsk", "ber_8psk", "ber_16apsk": begin
+      oc_demod_test_ber t = new(env, name == "ber_qpsk" ? 0 : name == "ber_8psk" ? 1 : 2);
+      test = t;
+    end
+    "worst_mix_a": begin
+      oc_demod_test_worst_mix t = new(env, "a", '{11, 0, 0, 0, 0, 53});
+      test = t;
+    end
+    "worst_mix_b": begin
+      oc_demod_test_worst_mix t = new(env, "b", '{0, 0, 51, 0, 0, 1});
+      test = t;
+    end
     "channel": begin
       oc_demod_test_channel t = new(env);
       test = t;

@@ -88,7 +88,8 @@ class oc_demod_test_full_load extends oc_demod_test;
   virtual function void check();
     expect_all(StatusOk);
     tb_figure("full_load_sample_peak_4096", $sformatf("%0d", env.samples.peak_count));
-    tb_figure("full_load_trailer_latency_max", $sformatf("%0d", env.measure.latency_max));
+    tb_figure("ring_occupancy_bound_full_load", $sformatf("%0d (carrier %0d)",
+              env.measure.occupancy_max, env.measure.occupancy_carrier));
   endfunction
 
 endclass

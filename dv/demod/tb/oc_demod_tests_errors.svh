@@ -183,6 +183,7 @@ class oc_demod_test_list_rules extends oc_demod_test;
     oc_demod_list list;
     int unsigned  sf;
     int unsigned  numbers[$];
+    int unsigned  none[$];
 
     configure();
     sf = first_sf;
@@ -191,7 +192,7 @@ class oc_demod_test_list_rules extends oc_demod_test;
     list = make(4, sf, 0, 0, '{0});
     void'(list.beats.pop_front());
     env.lists.add(list);
-    list = make(4, sf, 0, 6, {});
+    list = make(4, sf, 0, 6, none);
     env.lists.add(list);
 
     // Good list, then carriers not above it and a foreign epoch
@@ -210,9 +211,9 @@ class oc_demod_test_list_rules extends oc_demod_test;
     env.lists.add(list);
 
     // Next superframe: table slots past 4,096, then more records than said
-    for (int c = 20; c < 32; c++) env.lists.add(make(c, sf + 1, 0, 0, {}));
-    env.lists.add(make(32, sf + 1, 0, 0, {}));
-    env.lists.add(make(33, sf + 1, 0, 4, {}));
+    for (int c = 20; c < 32; c++) env.lists.add(make(c, sf + 1, 0, 0, none));
+    env.lists.add(make(32, sf + 1, 0, 0, none));
+    env.lists.add(make(33, sf + 1, 0, 4, none));
     env.lists.add(make(40, sf + 1, 0, 4, '{0, 16}, 1));
 
     // The third superframe has no lists and closes the second one's bank
@@ -225,7 +226,7 @@ class oc_demod_test_list_rules extends oc_demod_test;
     // one has been taken
     while (env.samples.current_sf != sf + 1) @(posedge env.sys.clk);
     repeat (200) @(posedge env.sys.clk);
-    env.lists.add(make(60, sf, 0, 0, {}));
+    env.lists.add(make(60, sf, 0, 0, none));
     while (env.samples.busy()) @(posedge env.sys.clk);
   endtask
 

@@ -5,9 +5,11 @@
 // -----------------------------------------------------------------------------
 // Common base: class-0 carriers filled with bursts at given Es/N0 values
 // -----------------------------------------------------------------------------
+// Twelve class-0 carriers take 0.48 beats a cycle, the most below the input
+// limit of 0.512.
 class oc_demod_target_test extends oc_demod_test;
 
-  int unsigned carriers = 16;
+  int unsigned carriers = 12;
 
   function new(oc_demod_env env);
     super.new(env);
@@ -17,8 +19,8 @@ class oc_demod_target_test extends oc_demod_test;
     void'($value$plusargs("CARRIERS=%d", carriers));
     env.plan.clear();
     for (int c = 0; c < int'(carriers); c++) begin
-      env.plan.class_of[c*(Carriers/carriers)] = 0;
-      env.channel.set_level(c * (Carriers / carriers), level_db);
+      env.plan.class_of[c*5] = 0;
+      env.channel.set_level(c * 5, level_db);
     end
     env.plan.span_slots = span;
     env.plan.fill       = 100;
@@ -43,7 +45,7 @@ class oc_demod_test_detect extends oc_demod_target_test;
   virtual function void set_defaults();
     class0_plan(16, 0.0);
     env.plan.esn0_db = '{0.0};
-    superframes      = 4;
+    superframes      = 6;
     tb_max_cycles    = 12_000_000;
   endfunction
 
@@ -72,7 +74,7 @@ class oc_demod_test_false_detect extends oc_demod_target_test;
   virtual function void set_defaults();
     class0_plan(16, 0.0);
     env.plan.empty = 100;
-    superframes    = 4;
+    superframes    = 6;
     tb_max_cycles  = 12_000_000;
   endfunction
 

@@ -67,6 +67,9 @@ class oc_demod_env;
   logic [11:0]                  read_addr       [$];
   bit                           in_reset        = 1'b1;
   longint                       last_output     = 0;
+  longint                       last_write      = -1;
+  logic [TuserW-1:0]            marked_user     = '1;
+  longint                       marked_sample   = -1;
   longint unsigned              burst_beats;
   longint unsigned              reports;
   longint unsigned              sample_beats;
@@ -156,6 +159,7 @@ class oc_demod_env;
       end
       if (sample_vif.tvalid && sample_vif.tready) begin
         sample_beats++;
+        if (sample_vif.tuser == marked_user) marked_sample = cycle;
         model.sample_beat(cycle, sample_vif.tdata, sample_vif.tuser);
         note_window_end(cycle, sample_vif.tuser);
         measure.sample(sample_vif.tuser[5:0], sample_vif.tuser[13:6], sample_vif.tuser[32:14]);
@@ -182,6 +186,7 @@ class oc_demod_env;
     if (axil_vif.wvalid && axil_vif.wready) write_data.push_back(axil_vif.wdata);
     if (write_addr.size() > 0 && write_data.size() > 0) begin
       write_item_t item;
+      last_write = cycle;
       item.cycle = cycle;
       item.addr  = write_addr.pop_front();
       item.data  = write_data.pop_front();

@@ -113,6 +113,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_worst_mix t = new(env, "b", '{0, 0, 51, 0, 0, 1});
       test = t;
     end
+    "irq_race": begin
+      oc_demod_test_irq_race t = new(env);
+      test = t;
+    end
     "channel": begin
       oc_demod_test_channel t = new(env);
       test = t;

@@ -321,3 +321,77 @@ class oc_demod_test_registers extends oc_demod_test;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Interrupt clear against an event a few cycles either side of it
+// -----------------------------------------------------------------------------
+// The event is a beat counted in BAD_BEATS. It is taken to happen in the cycle
+// its beat is taken, and the clearing write in the cycle its data is taken, so
+// the bit must stay set when the beat comes in that cycle or later.
+class oc_demod_test_irq_race extends oc_demod_test;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    env.plan.class_of[4] = 0;
+    env.plan.span_slots  = 1;
+    env.plan.fill        = 0;
+    env.channel.set_level(4, 15.0);
+    superframes = 1;
+    axi_delay   = 0;
+  endfunction
+
+  task bad_beat();
+    env.marked_user = {SymbolW'(400_000), SfTagW'(first_sf), CarrierW'(4)};
+    env.samples.send_raw('0, env.marked_user);
+  endtask
+
+  virtual task body();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    bit          aborted;
+    int unsigned tried[int];
+
+    configure();
+    fork
+      env.run_superframes(first_sf, superframes);
+    join_none
+    while (!env.samples.started) @(posedge env.sys.clk);
+    repeat (100) @(posedge env.sys.clk);
+
+    for (int attempt = 0; attempt < 28; attempt++) begin
+      int     delay;
+      longint offset;
+      bit     want;
+
+      bad_beat();
+      repeat (6) @(posedge env.sys.clk);
+      delay = attempt % 7 - 3;
+      fork
+        begin
+          if (delay < 0) repeat (-delay) @(posedge env.sys.clk);
+          env.axil.write(RegIrqStatus, 32'h40, resp, aborted, 1'b1);
+        end
+        begin
+          if (delay > 0) repeat (delay) @(posedge env.sys.clk);
+          bad_beat();
+        end
+      join
+      offset = env.marked_sample - env.last_write;
+      want   = offset >= 0;
+      repeat (6) @(posedge env.sys.clk);
+      env.read(RegIrqStatus, data);
+      tried[int'(offset)]++;
+      if (data[6] !== want)
+        tb_error("irq_race", $sformatf("beat %0d cycles after the clearing write: bit %b, want %b",
+                                       offset, data[6], want));
+      if (!want) env.write(RegIrqStatus, 32'h40);
+    end
+    foreach (tried[o]) $display("irq_race: offset %0d tried %0d times", o, tried[o]);
+    if (!tried.exists(0)) tb_error("irq_race", "no beat in the cycle of the clearing write");
+    while (env.samples.busy()) @(posedge env.sys.clk);
+  endtask
+
+endclass

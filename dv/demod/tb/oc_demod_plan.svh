@@ -12,7 +12,6 @@ class oc_demod_list;
   int unsigned epoch;
   int unsigned class_id;
   logic [63:0] beats  [$];
-  bit          faulty;
 
   // Beats from release_beat on are held back until the samples of the list's
   // superframe reach release_symbol of its carrier, when that is not negative

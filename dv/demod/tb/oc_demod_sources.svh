@@ -27,7 +27,6 @@ class oc_demod_sample_source;
   bit                           running;
   bit                           started;
   int unsigned                  current_sf;
-  int unsigned                  superframes_done;
 
   // Set by the environment for the edge that releases reset
   bit                           release_next;
@@ -213,13 +212,8 @@ class oc_demod_sample_source;
         for (int i = 0; i < wheel[slot].size(); i++) due_now.push_back(wheel[slot][i]);
         wheel[slot].delete();
         if (carriers_left == 0 && due_now.size() == 0 && now >= sf_end) begin
-          if (sf_numbers.size() == 0) begin
-            running = 1'b0;
-            superframes_done++;
-          end else begin
-            if (started) superframes_done++;
-            begin_superframe();
-          end
+          if (sf_numbers.size() == 0) running = 1'b0;
+          else begin_superframe();
         end
       end
 
@@ -234,7 +228,7 @@ class oc_demod_sample_source;
     end
   endtask
 
-  // Beat driven as is, for the first cycle after reset and for bad beats
+  // Beat driven as is at the next free cycle, such as a bad beat
   task send_raw(logic [BeatW-1:0] data, logic [TuserW-1:0] user);
     while (pending) @(posedge vif.clk);
     beat_data = data;

@@ -291,7 +291,6 @@ class oc_demod_test_registers extends oc_demod_test;
     expect_write(RegIrqEnable, 32'h1FF, RespOkay);
     list         = new();
     list.carrier = 2;
-    list.faulty  = 1'b1;
     list.beats.push_back(oc_demod_list::record(1, 0, 0));
     env.lists.ignore_lead = 1'b1;
     env.lists.add(list);

@@ -118,7 +118,7 @@ Address Name           Type  Content
 0x00C   IRQ_ENABLE     RW    Interrupt enables, reset 0
 0x010   WINDOW         RW    [3:0] W, 0 to 8, reset 8. A write above 8 gets SLVERR and no change
 0x014   THRESHOLD      RW    [9:0] T in 1/256, reset 144
-0x018   LOOP_GAIN      RW    [3:0] phase shift KP, reset 1; [11:8] frequency shift KI, reset 6
+0x018   LOOP_GAIN      RW    [3:0] phase shift KP, reset 1; [11:8] frequency shift KI, reset 8
 0x01C   PILOT          RW    [15:0] pilot bits, reset 0x4B1E
 0x020   UW0            RW    UW bits 31:0, reset 0x1ACFFC1D
 0x024   UW1            RW    UW bits 63:32, reset 0x5E4D3A27
@@ -501,11 +501,28 @@ M(p^) is 0.
 
 At p^ = 0 or p^ = 4W the fraction mu is 0. Otherwise, with
 N = M(p^+1) - M(p^-1) and Q = 2 M(p^) - M(p^-1) - M(p^+1) (Q > 0 at a
-strict maximum):
+strict maximum), the parabolic fraction f is taken in 1/64 sample and mapped
+to mu in 1/16 sample by the table MU:
 
 .. code-block:: text
 
-    mu = sign(N) * floor((16 |N| + Q) / (2 Q))        range -8 to 8
+    f  = min(32, floor((64 |N| + Q) / (2 Q)))
+    mu = sign(N) * MU[f]                               range -8 to 8
+
+The parabola through three points of the metric reads a timing offset short
+of the true one, because the metric of the raised-cosine pulse is flatter
+than a parabola near its peak. MU undoes that for roll-off 0.2: MU[f] is the
+offset, in 1/32 symbol and rounded, whose noise-free metric gives the
+parabolic fraction f / 128 symbol. The table is listed below.
+
+===== =============================================================
+f     MU[f]
+===== =============================================================
+0-7   0, 0, 1, 1, 1, 2, 2, 3
+8-15  3, 3, 3, 4, 4, 4, 5, 5
+16-23 5, 5, 6, 6, 6, 6, 6, 7
+24-32 7, 7, 7, 7, 7, 8, 8, 8, 8
+===== =============================================================
 
 The timing field is 16 (p^ - 2W) + mu, in 1/32 symbol. Burst symbol k sits
 at sample position T0 / 16 + 2k, with T0 = 16 (32 - 2W + p^) + mu (T0 >= 0).
@@ -537,8 +554,17 @@ e = L - 7 + h3. When m3 is 0, g is 128 and e is 0. The gain table holds
 
     G[g - 128] = round(512 * 16 * sqrt(2) * K * 256 / g)       g = 128 .. 255
 
-with K the CORDIC gain of 7.7 (G[0] is 38,156), and the gain shift is
-s = 8 + e.
+with K the CORDIC gain of 7.7 (G[0] is 38,156). C_3 is taken at the
+candidate, up to a quarter symbol off the burst's timing, where the pulse is
+lower than at its peak, so the gain is scaled by the raised-cosine pulse at
+|mu| / 32 symbol, in 1/1024:
+
+.. code-block:: text
+
+    G' = (G[g - 128] * PULSE[|mu|] + 512) >> 10
+    PULSE = 1024, 1022, 1017, 1009, 997, 982, 965, 944, 920     |mu| = 0 .. 8
+
+The gain is G' with the shift s = 8 + e.
 
 7.4 Symbol Pipeline
 -------------------
@@ -567,7 +593,7 @@ f  h0   h1   h2   h3    f  h0   h1   h2   h3
 7  -16  162  126  -15   15 -3   16   247  -5
 == ==== ==== ==== ====  == ==== ==== ==== ====
 
-The normalized value is y = sat_12((v * G + 2^(s-1)) >>> s) per component,
+The normalized value is y = sat_12((v * G' + 2^(s-1)) >>> s) per component,
 with 1.0 = 512. The NCO derotates it with phase P (20 bits):
 
 .. code-block:: text
@@ -578,15 +604,17 @@ with 1.0 = 512. The NCO derotates it with phase P (20 bits):
     z_Q = sat_12((y_Q c - y_I t + 1024) >>> 11)
 
 P starts at P64 and F at the estimate of 7.3. After each symbol,
-P = (P + F) mod 2^20. After the eighth pilot of a block, with a the angle of
-A = sum over the block's pilots of z * conj(p) (no normalization, 7.7):
+P = (P + F) mod 2^20. After the eighth pilot of a block, A is the sum over
+the block's pilots of z * conj(p), each component saturated to 16 bits, and
+a is its angle (no normalization, 7.7):
 
 .. code-block:: text
 
     P = (P + F + ((16 a) >>> KP)) mod 2^20     instead of P + F
     F = F + ((16 a) >>> KI)                    F is 18 bits, saturated
 
-so the first data symbol of the block is derotated with the corrected phase.
+so the first data symbol of the block is derotated with the corrected phase. Per block the loop has a phase gain of 2^-KP and a frequency gain of
+64 / 2^KI. With KP = 1 it is stable for KI of 8 and more.
 
 7.5 Demapping
 -------------
@@ -625,16 +653,20 @@ b0 b1 First-quadrant point
 7.6 Es/N0
 ---------
 
-Over the 112 pilots of a burst, with q = p_I z_I + p_Q z_Q:
+The estimate uses the pilot sums A of the 14 blocks (7.4), so that a phase
+error that is constant over a block does not read as noise, and the power of
+the 112 pilots:
 
 .. code-block:: text
 
-    R  = sum of q
-    Q2 = sum of (z_I^2 + z_Q^2)
-    Es/N0 = sat_12(D(R^2) - D(224 Q2 - R^2))
+    S  = sum over the blocks of (A_I^2 + A_Q^2)
+    Q2 = sum over the pilots of (z_I^2 + z_Q^2)
+    Es/N0 = sat_12(D(S - 2 Q2) - D(16 Q2 - S))
 
-It is -2048 when R is 0, and otherwise 2047 when 224 Q2 - R^2 is not
-positive. For
+With E the signal and N the noise power of a pilot, S averages
+1,792 E + 224 N and Q2 averages 112 (E + N), so both differences are unbiased
+up to a common factor. Es/N0 is -2048 when S - 2 Q2 is not positive, and
+otherwise 2047 when 16 Q2 - S is not positive. For
 x >= 1, D(x) is in 1/16 dB, with L = bitlen(x) - 1 and i the six bits below
 the leading one (x shifted left first when L < 6):
 

@@ -20,6 +20,8 @@ class oc_demod_ref_dsp;
   static int     cos_table  [1024];
   static int     sin_table  [1024];
   static int     taps       [16][4];
+  static int     mu_table   [33];
+  static int     pulse_table[9];
   static real    cordic_gain;
 
   // ---------------------------------------------------------------------------
@@ -84,6 +86,10 @@ class oc_demod_ref_dsp;
         '{-10, 70, 210, -14},  '{-8, 52, 224, -12},   '{-5, 34, 236, -9},
         '{-3, 16, 247, -5}
     };
+
+    mu_table = '{0, 0, 1, 1, 1, 2, 2, 3, 3, 3, 3, 4, 4, 4, 5, 5, 5, 5, 6, 6, 6, 6, 6, 7, 7, 7, 7,
+                 7, 7, 8, 8, 8, 8};
+    pulse_table = '{1024, 1022, 1017, 1009, 997, 982, 965, 944, 920};
 
     tables_ready = 1;
   endfunction
@@ -198,7 +204,7 @@ class oc_demod_ref_dsp;
     longint e       [RegionCandidates];
     longint c_i     [4];
     longint c_q     [4];
-    longint x, y, n, q, mu;
+    longint x, y, n, q, mu, fine;
     int     u_i, u_q, candidates;
     int     angle, a3;
     int unsigned mag, shift, m3, h3;
@@ -239,7 +245,9 @@ class oc_demod_ref_dsp;
     if (best > 0 && best < candidates - 1) begin
       n  = m[best+1] - m[best-1];
       q  = 2 * m[best] - m[best-1] - m[best+1];
-      mu = (16 * magnitude_of(n) + q) / (2 * q);
+      fine = (64 * magnitude_of(n) + q) / (2 * q);
+      if (fine > 32) fine = 32;
+      mu = mu_table[fine];
       if (n < 0) mu = -mu;
     end
     timing = 16 * (best - 2 * w) + int'(mu);
@@ -272,6 +280,7 @@ class oc_demod_ref_dsp;
     cordic(c_i[3], c_q[3], 1, a3, m3, h3);
     phase64 = int'((16 * longint'(a3) + ((17 * longint'(freq)) >>> 1)) & PhaseMask);
     gain_of(longint'(m3), h3, gain, gain_shift);
+    gain = int'((longint'(gain) * pulse_table[(mu < 0) ? -mu : mu] + 512) >> 10);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -310,7 +319,7 @@ class oc_demod_ref_dsp;
       input int kp, input int ki, input int samples_stored, output int z_i[DataCount],
       output int z_q[DataCount], output int symbols_done, output int esn0);
     longint phase, frequency, first, y_i, y_q, zi, zq;
-    longint acc_i, acc_q, signal_sum, power_sum, noise;
+    longint acc_i, acc_q, block_sum, power_sum, signal, noise;
     int     fraction, position, index, data, p_i, p_q, angle, pilots;
     int unsigned mag, shift;
     init();
@@ -323,7 +332,7 @@ class oc_demod_ref_dsp;
     pilots       = 0;
     acc_i        = 0;
     acc_q        = 0;
-    signal_sum   = 0;
+    block_sum    = 0;
     power_sum    = 0;
     symbols_done = 0;
     esn0         = 0;
@@ -350,7 +359,6 @@ class oc_demod_ref_dsp;
         pilot_symbol(pilot, slot_symbol, p_i, p_q);
         acc_i += zi * p_i + zq * p_q;
         acc_q += zq * p_i - zi * p_q;
-        signal_sum += p_i * zi + p_q * zq;
         power_sum += zi * zi + zq * zq;
         pilots++;
       end else begin
@@ -361,6 +369,9 @@ class oc_demod_ref_dsp;
 
       // Phase step and pilot loop
       if (slot_symbol == 7) begin
+        acc_i = sat(acc_i, 16);
+        acc_q = sat(acc_q, 16);
+        block_sum += acc_i * acc_i + acc_q * acc_q;
         cordic(acc_i, acc_q, 0, angle, mag, shift);
         phase     = (phase + frequency + ((16 * longint'(angle)) >>> kp)) & PhaseMask;
         frequency = sat(frequency + ((16 * longint'(angle)) >>> ki), 18);
@@ -374,12 +385,11 @@ class oc_demod_ref_dsp;
 
     // Es/N0 over the 112 pilots
     if (pilots == 112) begin
-      noise = 224 * power_sum - signal_sum * signal_sum;
-      if (signal_sum == 0) esn0 = -2048;
+      signal = block_sum - 2 * power_sum;
+      noise  = 16 * power_sum - block_sum;
+      if (signal <= 0) esn0 = -2048;
       else if (noise <= 0) esn0 = 2047;
-      else
-        esn0 = int'(sat(longint'(log2db(64'(signal_sum * signal_sum))) -
-                        longint'(log2db(64'(noise))), 12));
+      else esn0 = int'(sat(longint'(log2db(64'(signal))) - longint'(log2db(64'(noise))), 12));
     end
   endfunction
 

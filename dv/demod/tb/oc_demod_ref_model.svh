@@ -210,7 +210,7 @@ class oc_demod_ref_model;
     window     = 8;
     threshold  = 144;
     kp         = 1;
-    ki         = 6;
+    ki         = 8;
     pilot      = 16'h4B1E;
     uw         = 128'h8E71B24D_C3A5960F_5E4D3A27_1ACFFC1D;
     irq_enable = '0;

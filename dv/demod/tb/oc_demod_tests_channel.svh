@@ -143,7 +143,7 @@ class oc_demod_test_channel extends oc_demod_test;
         w_q[i] = x_q[2*(16-window)+i];
       end
       oc_demod_ref_dsp::track_burst(w_i, w_q, window, t0, gain, gain_shift, phase64, freq,
-                                    env.channel.pilot, 1, 6, w_i.size(), z_i, z_q, done, esn0);
+                                    env.channel.pilot, 1, 8, w_i.size(), z_i, z_q, done, esn0);
       esn0_sum += real'(esn0) / 16.0 - esn0_db;
       for (int d = 0; d < done; d++) begin
         logic [31:0] llrs;

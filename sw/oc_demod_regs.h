@@ -68,7 +68,7 @@
 #define OCD_LOOP_GAIN(kp, ki)   (((uint32_t)(kp) & 0xFu) | (((uint32_t)(ki) & 0xFu) << 8))
 #define OCD_LOOP_GAIN_KP(r)     ((r) & 0xFu)
 #define OCD_LOOP_GAIN_KI(r)     (((r) >> 8) & 0xFu)
-#define OCD_LOOP_GAIN_RESET     0x601u
+#define OCD_LOOP_GAIN_RESET     0x801u
 
 /* PILOT and UW words */
 #define OCD_PILOT_RESET         0x4B1Eu

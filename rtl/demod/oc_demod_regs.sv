@@ -88,7 +88,7 @@ module oc_demod_regs
 
   localparam logic [ThresholdW-1:0] ThresholdReset = ThresholdW'(144);
   localparam logic [ShiftW-1:0] KpReset = ShiftW'(1);
-  localparam logic [ShiftW-1:0] KiReset = ShiftW'(6);
+  localparam logic [ShiftW-1:0] KiReset = ShiftW'(8);
   localparam logic [15:0] PilotReset = 16'h4B1E;
   localparam logic [127:0] UwReset = {32'h8E71B24D, 32'hC3A5960F, 32'h5E4D3A27, 32'h1ACFFC1D};
 

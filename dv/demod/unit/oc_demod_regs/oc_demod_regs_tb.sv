@@ -233,7 +233,7 @@ module oc_demod_regs_tb;
     expect_read(12'h00C, 32'h0, "IRQ_ENABLE");
     expect_read(12'h010, 32'd8, "WINDOW");
     expect_read(12'h014, 32'd144, "THRESHOLD");
-    expect_read(12'h018, 32'h0000_0601, "LOOP_GAIN");
+    expect_read(12'h018, 32'h0000_0801, "LOOP_GAIN");
     expect_read(12'h01C, 32'h0000_4B1E, "PILOT");
     expect_read(12'h020, 32'h1ACF_FC1D, "UW0");
     expect_read(12'h024, 32'h5E4D_3A27, "UW1");
@@ -244,7 +244,7 @@ module oc_demod_regs_tb;
     for (int n = 0; n < 14; n++) expect_read(12'h080 + 4 * n, 32'h0, "counter");
     for (int i = 0; i < 32; i++) expect_read(12'h100 + 4 * i, 32'h0, "MODCOD entry");
     check(settings.cfg.window == 4'd8 && settings.cfg.threshold == 10'd144
-          && settings.cfg.kp == 4'd1 && settings.cfg.ki == 4'd6 && settings.cfg.pilot == 16'h4B1E
+          && settings.cfg.kp == 4'd1 && settings.cfg.ki == 4'd8 && settings.cfg.pilot == 16'h4B1E
           && settings.cfg.uw == 128'h8E71B24D_C3A5960F_5E4D3A27_1ACFFC1D,
           "settings at reset");
 

@@ -20,11 +20,12 @@ module oc_demod_uw_div
     output logic        [   TagW-1:0] out_tag
 );
 
-  // mu = sign(N) floor((16 |N| + Q) / (2 Q)) is at most 8, so four quotient
-  // bits are developed, one per stage.
-  localparam int unsigned QuotientBits = 4;
+  // f = floor((64 |N| + Q) / (2 Q)) is at most 32 because |N| <= Q at the
+  // earliest maximum, so six quotient bits are developed, one per stage. The
+  // table maps every quotient above 28 to 8, which also covers min(32, f).
+  localparam int unsigned QuotientBits = 6;
   localparam int unsigned CurveW = MetricW + 2;
-  localparam int unsigned RemainderW = MetricW + 5;
+  localparam int unsigned RemainderW = MetricW + 7;
   localparam int unsigned Stages = QuotientBits + 4;
 
   typedef logic [CurveW-1:0] curve_t;
@@ -74,7 +75,7 @@ module oc_demod_uw_div
   logic       [        TagW-1:0] tag_run  [QuotientBits+1];
 
   always_ff @(posedge clk) begin
-    remainder[0] <= remainder_t'({slope_magnitude, 4'b0}) + remainder_t'(curvature);
+    remainder[0] <= remainder_t'({slope_magnitude, 6'b0}) + remainder_t'(curvature);
     divisor[0]   <= remainder_t'({curvature, 1'b0});
     quotient[0]  <= '0;
     negative[0]  <= negative_2;
@@ -105,11 +106,27 @@ module oc_demod_uw_div
   end
 
   // ---------------------------------------------------------------------------
-  // Sign
+  // Pulse correction and sign
   // ---------------------------------------------------------------------------
+  function automatic logic [3:0] mu_table(input logic [QuotientBits-1:0] fraction);
+    logic [3:0] value;
+    case (fraction)
+      6'd0, 6'd1:                               value = 4'd0;
+      6'd2, 6'd3, 6'd4:                         value = 4'd1;
+      6'd5, 6'd6:                               value = 4'd2;
+      6'd7, 6'd8, 6'd9, 6'd10:                  value = 4'd3;
+      6'd11, 6'd12, 6'd13:                      value = 4'd4;
+      6'd14, 6'd15, 6'd16, 6'd17:               value = 4'd5;
+      6'd18, 6'd19, 6'd20, 6'd21, 6'd22:        value = 4'd6;
+      6'd23, 6'd24, 6'd25, 6'd26, 6'd27, 6'd28: value = 4'd7;
+      default:                                  value = 4'd8;
+    endcase
+    return value;
+  endfunction
+
   logic signed [MuW-1:0] magnitude;
 
-  assign magnitude = $signed(MuW'(quotient[QuotientBits]));
+  assign magnitude = $signed(MuW'(mu_table(quotient[QuotientBits])));
 
   always_ff @(posedge clk) begin
     if (edge_run[QuotientBits]) begin

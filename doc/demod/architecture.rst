@@ -118,8 +118,8 @@ the next region starts at once while a back end computes M(p) serially over
 the candidates, finds the best, tests the threshold, runs the parabolic
 fraction through a short restoring divider, and passes two vectors through
 the CORDIC for frequency, phase and magnitude. The gain mantissa comes from a
-128-entry table. The results go into the estimate array, which only the
-engine writes.
+128-entry table and is scaled by the pulse height at the timing fraction. The
+results go into the estimate array, which only the engine writes.
 
 3.4 Symbol Pipeline and Demapper
 --------------------------------

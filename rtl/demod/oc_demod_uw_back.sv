@@ -25,6 +25,9 @@ module oc_demod_uw_back
   localparam int unsigned FractionW = 7;
   localparam int unsigned ExponentW = 7;
   localparam int unsigned EarlyDepth = 4;
+  localparam int unsigned MuMagnitudeW = MuW - 1;
+  localparam int unsigned PulseW = 11;
+  localparam int unsigned ScaledGainW = GainW + PulseW;
 
   // Metric of a region with no correlation at all
   localparam logic signed [Db16W-1:0] MetricFloor = -Db16W'(2048);
@@ -39,6 +42,7 @@ module oc_demod_uw_back
     logic signed [TimingW-1:0] timing;
     logic [T0W-1:0]            t0;
     logic [WindowW-1:0]        window;
+    logic [MuMagnitudeW-1:0]   mu_magnitude;
   } early_t;
 
   // ---------------------------------------------------------------------------
@@ -163,6 +167,7 @@ module oc_demod_uw_back
       early_in.timing <= TimingW'(16 * (int'(mu_position) - 2 * int'(mu_window)) + int'(mu));
       early_in.t0       <= T0W'(16 * (UwSymbols / 2 - 2 * int'(mu_window) + int'(mu_position)) + int'(mu));
       early_in.window   <= mu_window;
+      early_in.mu_magnitude <= MuMagnitudeW'(mu[MuW-1] ? -mu : mu);
     end
   end
 
@@ -323,9 +328,32 @@ module oc_demod_uw_back
   logic                           mantissa_valid;
   logic        [   FractionW-1:0] mantissa;
   logic signed [   ExponentW-1:0] exponent;
+  logic                           table_valid;
+  logic        [       GainW-1:0] table_gain;
+  logic        [      PulseW-1:0] pulse;
+  logic        [  GainShiftW-1:0] table_shift;
+  logic                           product_valid;
+  logic        [ ScaledGainW-1:0] gain_product;
+  logic        [  GainShiftW-1:0] product_shift;
   logic                           gain_valid;
   logic        [       GainW-1:0] gain;
   logic        [  GainShiftW-1:0] gain_shift;
+
+  function automatic logic [PulseW-1:0] pulse_table(input logic [MuMagnitudeW-1:0] index);
+    logic [PulseW-1:0] value;
+    case (index)
+      4'd0:    value = 11'd1024;
+      4'd1:    value = 11'd1022;
+      4'd2:    value = 11'd1017;
+      4'd3:    value = 11'd1009;
+      4'd4:    value = 11'd997;
+      4'd5:    value = 11'd982;
+      4'd6:    value = 11'd965;
+      4'd7:    value = 11'd944;
+      default: value = 11'd920;
+    endcase
+    return value;
+  endfunction
 
   always_comb begin
     leading = '0;
@@ -361,20 +389,38 @@ module oc_demod_uw_back
     end
   end
 
+  // The head of the early FIFO is this region's entry, pushed well before the
+  // CORDIC path gets here
   always_ff @(posedge clk) begin
-    gain       <= gain_table(mantissa);
-    gain_shift <= GainShiftW'(exponent + ExponentW'(8));
+    table_gain  <= gain_table(mantissa);
+    pulse       <= pulse_table(early_out.mu_magnitude);
+    table_shift <= GainShiftW'(exponent + ExponentW'(8));
+  end
+
+  always_ff @(posedge clk) begin
+    gain_product  <= ScaledGainW'(table_gain) * ScaledGainW'(pulse);
+    product_shift <= table_shift;
+  end
+
+  // Rounding add in a stage of its own, after the multiply
+  always_ff @(posedge clk) begin
+    gain       <= GainW'((gain_product + ScaledGainW'(512)) >> 10);
+    gain_shift <= product_shift;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       length_valid   <= 1'b0;
       mantissa_valid <= 1'b0;
+      table_valid    <= 1'b0;
+      product_valid  <= 1'b0;
       gain_valid     <= 1'b0;
     end else begin
       length_valid   <= cordic_valid && cordic_tag;
       mantissa_valid <= length_valid;
-      gain_valid     <= mantissa_valid;
+      table_valid    <= mantissa_valid;
+      product_valid  <= table_valid;
+      gain_valid     <= product_valid;
     end
   end
 

@@ -35,5 +35,6 @@ bind oc_demod_uw oc_demod_uw_checker u_uw_checker (
     .side_valid    (side_valid),
     .early_push    (u_back.early_push),
     .early_ready   (u_back.early_ready),
-    .early_valid   (u_back.early_valid)
+    .early_valid   (u_back.early_valid),
+    .pulse_read    (u_back.mantissa_valid)
 );

@@ -41,7 +41,8 @@ module oc_demod_uw_checker
     input logic                   side_valid,
     input logic                   early_push,
     input logic                   early_ready,
-    input logic                   early_valid
+    input logic                   early_valid,
+    input logic                   pulse_read
 );
 
   localparam int unsigned ResultHold = 8;
@@ -191,5 +192,9 @@ module oc_demod_uw_checker
   a_early_order :
   assert property (@(posedge clk) disable iff (!rst_n) side_pop |-> early_valid)
   else $error("estimate written with no early results");
+
+  a_pulse_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_read |-> early_valid)
+  else $error("gain scaled with no early results");
 
 endmodule

@@ -47,7 +47,7 @@ module oc_demod_track
   logic signed [    AngleW-1:0] block_i;
   logic signed [    AngleW-1:0] block_q;
   logic                         block_last;
-  logic signed [SignalSumW-1:0] block_signal;
+  logic        [SquareSumW-1:0] block_squares;
   logic        [ PowerSumW-1:0] block_power;
 
   logic                         release_valid;
@@ -115,7 +115,7 @@ module oc_demod_track
       .block_i       (block_i),
       .block_q       (block_q),
       .block_last    (block_last),
-      .block_signal  (block_signal),
+      .block_squares (block_squares),
       .block_power   (block_power),
       .stream        (stream)
   );
@@ -139,7 +139,7 @@ module oc_demod_track
       .block_i          (block_i),
       .block_q          (block_q),
       .block_last       (block_last),
-      .block_signal     (block_signal),
+      .block_squares    (block_squares),
       .block_power      (block_power),
       .release_valid    (release_valid),
       .release_carrier  (release_carrier),

@@ -23,7 +23,7 @@ module oc_demod_track_loop
     input  logic signed [    AngleW-1:0] block_i,
     input  logic signed [    AngleW-1:0] block_q,
     input  logic                         block_last,
-    input  logic signed [SignalSumW-1:0] block_signal,
+    input  logic        [SquareSumW-1:0] block_squares,
     input  logic        [ PowerSumW-1:0] block_power,
     // Results
     output logic                         release_valid,
@@ -34,8 +34,8 @@ module oc_demod_track_loop
     output logic signed [     Db16W-1:0] esn0_value
 );
 
-  localparam int unsigned SignalW = SignalSumW - 1;
   localparam int unsigned CorrectionW = AngleW + 4;
+  localparam int unsigned DifferenceW = SquareSumW + 1;
   localparam int unsigned LogTagW = CarrierW;
 
   typedef logic [CarrierW-1:0] carrier_t;
@@ -48,7 +48,7 @@ module oc_demod_track_loop
   carrier_t                     block_carrier_q;
   logic signed [    AngleW-1:0] block_i_q;
   logic signed [    AngleW-1:0] block_q_q;
-  logic signed [SignalSumW-1:0] block_signal_q;
+  logic        [SquareSumW-1:0] block_squares_q;
   logic        [ PowerSumW-1:0] block_power_q;
 
   always_ff @(posedge clk) begin
@@ -65,7 +65,7 @@ module oc_demod_track_loop
     block_carrier_q <= block_carrier;
     block_i_q       <= block_i;
     block_q_q       <= block_q;
-    block_signal_q  <= block_signal;
+    block_squares_q <= block_squares;
     block_power_q   <= block_power;
   end
 
@@ -144,44 +144,59 @@ module oc_demod_track_loop
   // ===========================================================================
   // Es/N0
   // ===========================================================================
-  logic                   square_valid_q;
-  carrier_t               square_carrier_q;
-  logic     [ PowerW-1:0] signal_power_q;
-  logic     [ PowerW-1:0] total_power_q;
-  logic     [SignalW-1:0] signal_magnitude;
-  logic                   noise_valid_q;
-  carrier_t               noise_carrier_q;
-  logic     [ PowerW-1:0] noise_signal_q;
-  logic     [ PowerW-1:0] noise_power_q;
-  logic     [ PowerW-1:0] noise;
-
-  assign signal_magnitude = block_signal_q[SignalSumW-1] ? SignalW'(-block_signal_q)
-                                                         : SignalW'(block_signal_q);
+  logic                           square_valid_q;
+  carrier_t                       square_carrier_q;
+  logic        [BlockSquareW-1:0] last_square_i_q;
+  logic        [BlockSquareW-1:0] last_square_q_q;
+  logic        [  SquareSumW-1:0] earlier_squares_q;
+  logic        [   PowerSumW-1:0] square_power_q;
+  logic                           total_valid_q;
+  carrier_t                       total_carrier_q;
+  logic        [  SquareSumW-1:0] total_squares_q;
+  logic        [   PowerSumW-1:0] total_power_q;
+  logic signed [ DifferenceW-1:0] signal;
+  logic signed [ DifferenceW-1:0] noise;
+  logic                           noise_valid_q;
+  carrier_t                       noise_carrier_q;
+  logic        [  SquareSumW-1:0] noise_signal_q;
+  logic        [  SquareSumW-1:0] noise_power_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       square_valid_q <= 1'b0;
+      total_valid_q  <= 1'b0;
       noise_valid_q  <= 1'b0;
     end else begin
       square_valid_q <= power_valid_q;
-      noise_valid_q  <= square_valid_q;
+      total_valid_q  <= square_valid_q;
+      noise_valid_q  <= total_valid_q;
     end
   end
 
-  // 224 Q2 is Q2 * 256 - Q2 * 32
+  // The last block's power is not in the symbol pipeline's sum yet
   always_ff @(posedge clk) begin
-    square_carrier_q <= block_carrier_q;
-    signal_power_q   <= PowerW'(signal_magnitude) * PowerW'(signal_magnitude);
-    total_power_q    <= (PowerW'(block_power_q) << 8) - (PowerW'(block_power_q) << 5);
+    square_carrier_q  <= block_carrier_q;
+    last_square_i_q   <= BlockSquareW'(block_i_q * block_i_q);
+    last_square_q_q   <= BlockSquareW'(block_q_q * block_q_q);
+    earlier_squares_q <= block_squares_q;
+    square_power_q    <= block_power_q;
   end
 
-  // Never negative, as R^2 <= 112 sum q^2 <= 224 Q2
-  assign noise = total_power_q - signal_power_q;
+  always_ff @(posedge clk) begin
+    total_carrier_q <= square_carrier_q;
+    total_squares_q <= earlier_squares_q + SquareSumW'(last_square_i_q) +
+                       SquareSumW'(last_square_q_q);
+    total_power_q <= square_power_q;
+  end
+
+  // S - 2 Q2 and 16 Q2 - S, each reaching the log as zero when not positive
+  assign signal = DifferenceW'(total_squares_q) - DifferenceW'({total_power_q, 1'b0});
+  assign noise  = DifferenceW'({total_power_q, 4'b0}) - DifferenceW'(total_squares_q);
 
   always_ff @(posedge clk) begin
-    noise_carrier_q <= square_carrier_q;
-    noise_signal_q  <= signal_power_q;
-    noise_power_q   <= noise;
+    noise_carrier_q <= total_carrier_q;
+    noise_signal_q  <= signal[DifferenceW-1] ? '0 : SquareSumW'(signal);
+    noise_power_q   <= noise[DifferenceW-1] ? '0 : SquareSumW'(noise);
   end
 
   logic                      log_valid;
@@ -197,7 +212,7 @@ module oc_demod_track_loop
   logic signed [  Db16W-1:0] esn0_q          [Carriers];
 
   oc_demod_log2db #(
-      .InW (PowerW),
+      .InW (SquareSumW),
       .TagW(LogTagW)
   ) u_signal_log (
       .clk      (clk),
@@ -212,7 +227,7 @@ module oc_demod_track_loop
   );
 
   oc_demod_log2db #(
-      .InW (PowerW),
+      .InW (SquareSumW),
       .TagW(LogTagW)
   ) u_noise_log (
       .clk      (clk),

@@ -16,11 +16,11 @@ package oc_demod_track_pkg;
   localparam int unsigned FirstReadSkew = 47;
   localparam int unsigned FullnessW = 8;
 
-  // Pilot sums
+  // Pilot sums. Every block adds at most 2^31 to the sum of squares.
   localparam int unsigned PilotSumW = 17;
-  localparam int unsigned SignalSumW = 20;
+  localparam int unsigned BlockSquareW = 32;
+  localparam int unsigned SquareSumW = 35;
   localparam int unsigned PowerSumW = 30;
-  localparam int unsigned PowerW = 40;
 
   // Interpolator
   localparam int unsigned TapW = 10;
@@ -62,11 +62,13 @@ package oc_demod_track_pkg;
     logic [BeatW/2-1:0] older;
   } beat_state_t;
 
+  // A closed block keeps its sum, saturated to 16 bits, until the next block
+  // adds its square into squares
   typedef struct packed {
-    logic signed [PilotSumW-1:0]  block_i;
-    logic signed [PilotSumW-1:0]  block_q;
-    logic signed [SignalSumW-1:0] signal;
-    logic [PowerSumW-1:0]         power;
+    logic signed [PilotSumW-1:0] block_i;
+    logic signed [PilotSumW-1:0] block_q;
+    logic [SquareSumW-1:0]       squares;
+    logic [PowerSumW-1:0]        power;
   } pilot_state_t;
 
   // ---------------------------------------------------------------------------

@@ -41,7 +41,7 @@ module oc_demod_track_symbol
     output logic signed              [    AngleW-1:0] block_i,
     output logic signed              [    AngleW-1:0] block_q,
     output logic                                      block_last,
-    output logic signed              [SignalSumW-1:0] block_signal,
+    output logic                     [SquareSumW-1:0] block_squares,
     output logic                     [ PowerSumW-1:0] block_power,
            oc_demod_stream_if.source                  stream
 );
@@ -343,6 +343,9 @@ module oc_demod_track_symbol
   logic         [     SquareW-1:0] square_i_q;
   logic         [     SquareW-1:0] square_q_q;
   pilot_state_t                    sums_q;
+  logic         [BlockSquareW-1:0] closed_square_i_q;
+  logic         [BlockSquareW-1:0] closed_square_q_q;
+  logic         [BlockSquareW-1:0] closed_square;
 
   oc_ram_1r1w #(
       .Depth(Carriers),
@@ -381,6 +384,14 @@ module oc_demod_track_symbol
     square_q_q     <= square_q;
     sums_q         <= sums_rdata;
     slot_q[Stages] <= slot_q[8];
+  end
+
+  // Squares of the closed block's sums, read back at the next block's first
+  // pilot. They are taken straight from the RAM output, so the multiply is
+  // the only logic of this stage.
+  always_ff @(posedge clk) begin
+    closed_square_i_q <= BlockSquareW'(AngleW'(sums_rdata.block_i) * AngleW'(sums_rdata.block_i));
+    closed_square_q_q <= BlockSquareW'(AngleW'(sums_rdata.block_q) * AngleW'(sums_rdata.block_q));
   end
 
   assign esn0_carrier = slot_q[8].carrier;
@@ -440,6 +451,7 @@ module oc_demod_track_symbol
   // ===========================================================================
   logic                        block_first;
   logic                        burst_first;
+  logic                        block_close;
   logic signed [PilotSumW-1:0] next_block_i;
   logic signed [PilotSumW-1:0] next_block_q;
 
@@ -449,24 +461,27 @@ module oc_demod_track_symbol
       slot_q[Stages].step
   );
 
+  assign block_close = step_closes_block(slot_q[Stages].step);
   assign next_block_i = (block_first ? '0 : sums_q.block_i) + PilotSumW'(real_part_q);
   assign next_block_q = (block_first ? '0 : sums_q.block_q) + PilotSumW'(imag_part_q);
+  assign closed_square = closed_square_i_q + closed_square_q_q;
 
   always_comb begin
-    sums_wdata.block_i = next_block_i;
-    sums_wdata.block_q = next_block_q;
-    sums_wdata.signal = (burst_first ? '0 : sums_q.signal) + SignalSumW'(real_part_q);
+    sums_wdata.block_i = block_close ? PilotSumW'(block_i) : next_block_i;
+    sums_wdata.block_q = block_close ? PilotSumW'(block_q) : next_block_q;
+    sums_wdata.squares = burst_first ? '0 :
+                         sums_q.squares + SquareSumW'(block_first ? closed_square : '0);
     sums_wdata.power   = (burst_first ? '0 : sums_q.power) + PowerSumW'(square_i_q) +
                          PowerSumW'(square_q_q);
   end
 
-  // The loop CORDIC takes 16 bits; only +32768 can exceed them
-  assign block_valid   = sums_we && step_closes_block(slot_q[Stages].step);
+  // The loop CORDIC and the squares take 16 bits; only +32768 can exceed them
+  assign block_valid   = sums_we && block_close;
   assign block_carrier = slot_q[Stages].carrier;
   assign block_i       = (next_block_i > PilotSumW'(32767)) ? 16'sd32767 : AngleW'(next_block_i);
   assign block_q       = (next_block_q > PilotSumW'(32767)) ? 16'sd32767 : AngleW'(next_block_q);
   assign block_last    = slot_q[Stages].step == StepW'(LastPilotStep);
-  assign block_signal  = sums_wdata.signal;
+  assign block_squares = sums_wdata.squares;
   assign block_power   = sums_wdata.power;
 
 endmodule

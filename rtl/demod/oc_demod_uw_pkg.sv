@@ -31,7 +31,6 @@ package oc_demod_uw_pkg;
   localparam int unsigned ReadToScan   = 8;
   localparam int unsigned ScanGap      = 7;
   localparam int unsigned ScanLeftW    = 6;
-  localparam int unsigned ResultHold   = ScanGap + 1;
 
   // ---------------------------------------------------------------------------
   // Records

@@ -90,6 +90,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   logic [  CarrierW-1:0] list_carrier;
   logic                  hdr_take;
+  logic                  hdr_take_new;
   logic                  hdr_new;
   logic [     BankW-1:0] hdr_bank;
   logic [       SfW-1:0] hdr_sf;
@@ -145,6 +146,7 @@ module oc_demod_plan
       .lws_sf       (lws_sf[list_carrier]),
       .lws_slot     (lws_slot[list_carrier]),
       .hdr_take     (hdr_take),
+      .hdr_take_new (hdr_take_new),
       .hdr_new      (hdr_new),
       .hdr_bank     (hdr_bank),
       .hdr_sf       (hdr_sf),
@@ -224,22 +226,27 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // Info answers: present and class of a carrier's list, one cycle later
   // ---------------------------------------------------------------------------
-  logic             info_found;
-  logic [BankW-1:0] info_bank;
-  logic             info_hit;
+  // The carrier's entry of every bank is selected beside the tag compare, and
+  // the open bank of the superframe (one at most) picks among them.
+  logic [Banks-1:0]             info_match;
+  logic [Banks-1:0]             info_present_b;
+  logic [Banks-1:0][ClassW-1:0] info_class_b;
+  logic                         info_hit;
+  logic [ClassW-1:0]            info_class;
 
   always_comb begin
-    info_found = 1'b0;
-    info_bank  = '0;
+    info_class = '0;
     for (int b = 0; b < Banks; b++) begin
-      if (bank_open[b] && (bank_tag[b] == lookup.info_sf)) begin
-        info_found = 1'b1;
-        info_bank  = BankW'(b);
+      info_match[b]     = bank_open[b] && (bank_tag[b] == lookup.info_sf);
+      info_present_b[b] = list_present[b][lookup.info_carrier];
+      info_class_b[b]   = list_class[b][lookup.info_carrier];
+      if (info_match[b] && info_present_b[b]) begin
+        info_class = info_class | info_class_b[b];
       end
     end
   end
 
-  assign info_hit = lookup.info_valid && info_found && list_present[bank_at(info_bank)][lookup.info_carrier];
+  assign info_hit = lookup.info_valid && |(info_match & info_present_b);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,7 +254,7 @@ module oc_demod_plan
       lookup.info_class   <= '0;
     end else begin
       lookup.info_present <= info_hit;
-      lookup.info_class   <= info_hit ? list_class[bank_at(info_bank)][lookup.info_carrier] : '0;
+      lookup.info_class   <= info_hit ? info_class : '0;
     end
   end
 
@@ -257,7 +264,7 @@ module oc_demod_plan
   // Worst lookup latency: a request taken in cycle t is answered in cycle
   // t + 5, always, because lookups have the bank port first: t + 1 finds the
   // bank, t + 2 reads the carrier's list state, t + 3 reads the entry, t + 4
-  // takes the entry (and clears it in the bank), t + 5 answers. req_ready is
+  // takes the entry (and clears the slot in the bank), t + 5 answers. req_ready is
   // low in the cycle after a request is taken, so that the clearing write of
   // one lookup never meets the read of the next, and while the NO_EPOCH queue
   // could not take the side bursts of the lookups in flight.
@@ -432,7 +439,9 @@ module oc_demod_plan
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       port_lookup_rd[b] = l3_valid && l3_readable && (l3_bank == BankW'(b));
-      port_lookup_wr[b] = l4_record && (l4_bank == BankW'(b));
+      // Every slot looked up is cleared, a record or not, so that the read
+      // data never reaches the port arbitration (and s_list_tready).
+      port_lookup_wr[b] = l4_valid && l4_readable && (l4_bank == BankW'(b));
       port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b))
                        && !port_lookup_rd[b] && !port_lookup_wr[b];
       port_list_wr[b]   = wr_req && (wr_bank == BankW'(b))
@@ -567,7 +576,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // The take is in the cycle of the choice, so that a write to the chosen
   // bank in that cycle is refused.
-  assign refs.take      = hdr_take && hdr_new && hdr_mc_valid;
+  assign refs.take      = hdr_take_new;
   assign refs.take_bank = hdr_mc;
 
   always_ff @(posedge clk) begin

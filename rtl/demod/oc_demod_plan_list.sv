@@ -58,6 +58,7 @@ module oc_demod_plan_list
 
     // Header taken: the state to set for the bank and the carrier
     output logic                  hdr_take,
+    output logic                  hdr_take_new,  // taken into a new bank that chose a MODCOD bank
     output logic                  hdr_new,
     output logic [     BankW-1:0] hdr_bank,
     output logic [       SfW-1:0] hdr_sf,
@@ -330,6 +331,12 @@ module oc_demod_plan_list
   // Header outputs: the taken list's bank and carrier state
   assign hdr_take      = rst_n && s_list_tvalid && hdr_ok;
   assign hdr_new       = !hdr_found;
+
+  // The first list of a superframe that chose a MODCOD bank, written out so
+  // that its path to the register block's write refusal stays short: none of
+  // the checks against an existing bank applies to it.
+  assign hdr_take_new  = rst_n && s_list_tvalid && (state == StIdle) && hdr_kind_ok
+                      && !hdr_behind && !hdr_far && !hdr_found && any_free && choice_valid;
   assign hdr_bank      = hdr_found ? match_bank : free_bank;
   assign hdr_sf        = beat_sf;
   assign hdr_epoch     = beat_epoch;

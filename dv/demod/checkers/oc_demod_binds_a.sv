@@ -54,6 +54,8 @@ bind oc_demod_plan oc_demod_plan_checker #(
     .hdr_take        (hdr_take),
     .hdr_new         (hdr_new),
     .hdr_bank        (hdr_bank),
+    .hdr_mc_valid    (hdr_mc_valid),
+    .hdr_mc          (hdr_mc),
     .free_valid      (free_valid),
     .free_bank       (free_bank),
     .list_busy       (list_busy),

@@ -29,6 +29,8 @@ module oc_demod_plan_checker
     input logic                         hdr_take,
     input logic                         hdr_new,
     input logic [BankW-1:0]             hdr_bank,
+    input logic                         hdr_mc_valid,
+    input logic                         hdr_mc,
     input logic                         free_valid,
     input logic [BankW-1:0]             free_bank,
     input logic                         list_busy,
@@ -169,6 +171,11 @@ module oc_demod_plan_checker
   a_take_first_list :
   assert property (@(posedge clk) disable iff (!rst_n) ref_take |-> hdr_take && hdr_new)
   else $error("MODCOD reference taken without a new table bank");
+
+  a_take_when_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_take && hdr_new && hdr_mc_valid |-> ref_take && (ref_take_bank == hdr_mc))
+  else $error("first list chose a MODCOD bank without taking its reference");
 
   a_take_matches_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,3 +39,24 @@ lint_off -rule UNUSEDPARAM -file "*rtl/demod/oc_demod_pkg.sv"
 // pipeline's start, gain and gain shift.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'burst'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*'estimate'*"
+
+// The skid and stage FIFOs of the output queue have room by construction,
+// which the checker asserts, and the report FIFO's count has no user.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'skid_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'stage_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'report_count'*"
+
+// Of the packing functions' own variables too, each beat holds a part.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*function variable*"
+
+// The step decode functions take the whole step number and look at the bits
+// that tell pilots from data.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_pkg.sv" -match "*'step'*"
+
+// The pilot loop needs only the angle of its vectoring CORDIC. Both log units
+// of the Es/N0 path run in step, so the first one's valid bit and tag serve
+// for both.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'angle_magnitude'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'angle_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'noise_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_track_loop.sv" -match "*'noise_log_valid'*"

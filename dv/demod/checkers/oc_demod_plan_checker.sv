@@ -69,9 +69,16 @@ module oc_demod_plan_checker
   assert property (@(posedge clk) !rst_n |-> !s_list_tready && !req_ready)
   else $error("plan ready in reset");
 
-  // Valid is a flop, low from the first edge in reset.
+  // Valid is a flop, low from the second edge of reset on. The check has no
+  // reset of its own, so it needs a known start.
+  logic in_reset;
+
+  initial in_reset = 1'b0;
+
+  always @(posedge clk) in_reset <= !rst_n;
+
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !side_valid && !rsp_valid)
+  assert property (@(posedge clk) in_reset && !rst_n |-> !side_valid && !rsp_valid)
   else $error("plan valid in reset");
 
   // ---------------------------------------------------------------------------

@@ -119,6 +119,27 @@ module oc_demod_plan
 
   assign tag_first = {settings.bank_first[1], settings.bank_first[0]};
 
+  // The last window start of the list's carrier. A request on offer counts
+  // already: the ingest offers it from the cycle after the window's first
+  // beat, and a record taken from then on comes after the window start. The
+  // requests of one carrier come in slot order, so the one on offer is the
+  // latest.
+  logic                list_lws_valid;
+  logic [SfTagW-1:0]   list_lws_sf;
+  logic [ SlotW-1:0]   list_lws_slot;
+
+  always_comb begin
+    if (lookup.req_valid && (lookup.req_carrier == list_carrier)) begin
+      list_lws_valid = 1'b1;
+      list_lws_sf    = lookup.req_sf;
+      list_lws_slot  = lookup.req_slot;
+    end else begin
+      list_lws_valid = lws_valid[list_carrier];
+      list_lws_sf    = lws_sf[list_carrier];
+      list_lws_slot  = lws_slot[list_carrier];
+    end
+  end
+
   oc_demod_plan_list #(
       .Banks(Banks)
   ) u_list (
@@ -142,9 +163,9 @@ module oc_demod_plan
       .tag_valid    (settings.bank_valid),
       .tag_first    (tag_first),
       .list_carrier (list_carrier),
-      .lws_valid    (lws_valid[list_carrier]),
-      .lws_sf       (lws_sf[list_carrier]),
-      .lws_slot     (lws_slot[list_carrier]),
+      .lws_valid    (list_lws_valid),
+      .lws_sf       (list_lws_sf),
+      .lws_slot     (list_lws_slot),
       .hdr_take     (hdr_take),
       .hdr_take_new (hdr_take_new),
       .hdr_new      (hdr_new),

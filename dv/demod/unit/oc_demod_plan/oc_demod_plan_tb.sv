@@ -260,14 +260,18 @@ module oc_demod_plan_tb;
 
   longint cycle = 0;
   longint taken_at[ConcSlots];
-  longint looked_at[ConcSlots];
+  longint looked_at[ConcSlots] = '{default: 0};
 
   always @(posedge clk) begin
     cycle++;
     if (rst_n && tvalid && tready && tdata[63:60] == 4'd2 && tdest == 6'd5) begin
       taken_at[int'(tdata[24:16]) / 8] = cycle;
     end
-    if (rst_n && lookup.req_valid && lookup.req_ready && lookup.req_carrier == 6'd5) begin
+    // The testbench stands for the ingest, which offers a lookup from the
+    // cycle after the window's first beat: a record taken from the first
+    // cycle of the offer on comes after the window start.
+    if (rst_n && lookup.req_valid && lookup.req_carrier == 6'd5
+        && looked_at[int'(lookup.req_slot)] == 0) begin
       looked_at[int'(lookup.req_slot)] = cycle;
     end
   end
@@ -276,6 +280,7 @@ module oc_demod_plan_tb;
     bit     hits[ConcSlots];
     burst_t bursts[ConcSlots];
     int     late;
+    int     edge_cases;
     fork
       begin
         send(header(50, 3, 3, ConcSlots), 5, 1'b0);
@@ -286,10 +291,13 @@ module oc_demod_plan_tb;
         idle();
       end
       begin
+        // The lookups start late and run faster, so that they overtake the
+        // records about half way.
+        repeat (40) @(negedge clk);
         for (int k = 0; k < ConcSlots; k++) begin
           bit     hit_k;
           burst_t burst_k;
-          repeat ($urandom_range(0, 8)) @(negedge clk);
+          repeat ($urandom_range(0, 4)) @(negedge clk);
           do_lookup(50, 5, k, hit_k, burst_k);
           hits[k]   = hit_k;
           bursts[k] = burst_k;
@@ -299,7 +307,7 @@ module oc_demod_plan_tb;
     wait_cycles(50);
     late = 0;
     for (int k = 0; k < ConcSlots; k++) begin
-      if (looked_at[k] < taken_at[k]) begin
+      if (looked_at[k] <= taken_at[k]) begin
         late++;
         check(!hits[k], $sformatf("slot %0d looked up before its record: no hit", k));
         expect_side(5, burst_of(500 + k, 50, 8 * k, k % 16, 3, 3, 0, StatusLate),
@@ -310,7 +318,12 @@ module oc_demod_plan_tb;
       end
     end
     check(side_q.size() == 0, "no other side burst in the concurrent case");
-    $display("concurrent case: %0d of %0d records LATE", late, ConcSlots);
+    edge_cases = 0;
+    for (int k = 0; k < ConcSlots; k++) begin
+      if (taken_at[k] - looked_at[k] inside {-1, 0}) edge_cases++;
+    end
+    $display("concurrent case: %0d of %0d records LATE, %0d taken within a cycle of the offer",
+             late, ConcSlots, edge_cases);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -575,7 +588,8 @@ module oc_demod_plan_tb;
     // -------------------------------------------------------------------------
     // Carrier 5, class 3: 40 slots, a record at every slot. A record taken
     // after the window start of its slot is LATE; one taken before it is
-    // found by the lookup (5.3). Both sides run with random gaps, and the
+    // found by the lookup (5.3). The window starts in the cycle before the
+    // lookup is first offered. Both sides run with random gaps, and the
     // expectation follows from the cycles in which each was taken.
     reset_dut();
     side_q.delete();

@@ -151,8 +151,13 @@ set once a sample beat has been taken after reset.
 --------------
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. An event
-sets its bit in the cycle after it happens. A 1 written to a bit clears it,
-and an event in the same cycle as the clearing write leaves the bit set. The
+sets its bit in the cycle after the unit that finds it signals it. For
+BAD_BEAT and LIST_ERROR that is at most 8 cycles after the beat that causes it
+is taken, for a trailer status it is before that trailer leaves on
+``m_burst``, and for DROP it is at most 8 cycles after the drop. A 1 written
+to a bit clears it, and an event signalled in the same cycle as the clearing
+write leaves the bit set. A clearing write taken within 8 cycles after a
+causing beat can therefore leave the bit set or clear. The
 causes are listed below.
 
 === ============== =====================================================
@@ -250,7 +255,10 @@ record gives a burst. Without one, the window's beats are not stored. A
 record taken for a slot whose window has already started gives a burst with
 status LATE at once, without a window. The window of slot j has started
 when its carrier has already had a window start at slot j or later of that
-superframe, or any window start of a later superframe. Only a carrier with a
+superframe, or any window start of a later superframe. A window start counts
+from the cycle in which its lookup reaches the burst table, which is at most
+200 cycles after the beat at offset 16 - W, so a record taken in between can
+be LATE or be found by the lookup. Only a carrier with a
 list for the beat's superframe has window starts, so a record that comes
 before the first list of its carrier and superframe is never LATE. A LATE or
 bank-close burst keeps its status even when its superframe has no MODCOD

@@ -567,6 +567,9 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   // Region output
   // ---------------------------------------------------------------------------
+  logic   [StatusW-1:0] region_status;
+  burst_t               region_burst;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       region.valid <= 1'b0;
@@ -583,10 +586,20 @@ module oc_demod_ingest
       region.base    <= base[pop_carrier];
       region.window  <= latched[pop_carrier];
       region.skip    <= !reached[pop_carrier];
+      region_status  <= status[pop_carrier];
     end
   end
 
-  assign region.burst = stored_burst;
+  // A skipped burst is settled by its window's end (GAP or OVERRUN), and the
+  // pipeline writes its header and trailer with the status of its entry
+  always_comb begin
+    region_burst = stored_burst;
+    if (region.skip) begin
+      region_burst.status = region_status;
+    end
+  end
+
+  assign region.burst = region_burst;
 
   // ---------------------------------------------------------------------------
   // Events

@@ -5,8 +5,10 @@
 // base is the ring count of the region's first beat (offset 16 - W). A
 // region marked skip was cut short before its last beat: the engine reads
 // nothing and writes an estimate entry that is not searched, so that the
-// burst keeps its place in its carrier's order. done returns once per region
-// when the engine has read it and decided, with the detection result.
+// burst keeps its place in its carrier's order. The burst of a skipped
+// region carries the status of its window's end (GAP or OVERRUN). done
+// returns once per region when the engine has read it and decided, with the
+// detection result.
 interface oc_demod_region_if;
   import oc_demod_pkg::*;
 

@@ -46,6 +46,9 @@ module oc_demod_ingest_checker
     input logic [CarrierW-1:0] pop_carrier,
     input logic                region_valid,
     input logic                region_ready,
+    input logic [CarrierW-1:0] region_carrier,
+    input logic                region_skip,
+    input logic [ StatusW-1:0] region_status,
     input logic [  ClassW-1:0] pop_class,
     input logic                done,
     input logic [CarrierW-1:0] done_carrier,
@@ -241,6 +244,22 @@ module oc_demod_ingest_checker
   else
     $error(
         "%m: region of carrier %0d served ahead of a faster or older one", $sampled(pop_carrier)
+    );
+
+  // A skipped region is never searched, so its entry's status is all that
+  // gives the burst its GAP or OVERRUN header and trailer
+  a_skip_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      region_valid && region_skip |-> region_status inside {StatusGap, StatusOverrun})
+  else
+    $error(
+        "%m: skipped region of carrier %0d leaves with status %0d",
+        $sampled(
+            region_carrier
+        ),
+        $sampled(
+            region_status
+        )
     );
 
   a_queue_served :

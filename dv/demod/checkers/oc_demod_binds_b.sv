@@ -49,6 +49,8 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .lookup_head       (lookup_head),
     .lookup_issue      (lookup_issue),
     .lookup_tail       (lookup_tail),
+    .request_take      (request_take),
+    .request_carrier   (lookup.req_carrier),
     .rsp_valid         (lookup.rsp_valid),
     .push              (push),
     .push_carrier      (push_carrier),

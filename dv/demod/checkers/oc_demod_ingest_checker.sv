@@ -33,10 +33,12 @@ module oc_demod_ingest_checker
     input logic [CarrierW-1:0] answer_carrier,
 
     // Lookups
-    input logic [LookupW-1:0] lookup_head,
-    input logic [LookupW-1:0] lookup_issue,
-    input logic [LookupW-1:0] lookup_tail,
-    input logic               rsp_valid,
+    input logic [ LookupW-1:0] lookup_head,
+    input logic [ LookupW-1:0] lookup_issue,
+    input logic [ LookupW-1:0] lookup_tail,
+    input logic                request_take,
+    input logic [CarrierW-1:0] request_carrier,
+    input logic                rsp_valid,
 
     // Region queue
     input logic                push,
@@ -190,6 +192,42 @@ module oc_demod_ingest_checker
   a_answer_issued :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_head != lookup_issue)
   else $error("%m: lookup answer without a request");
+
+  // Lookup age from the window's first beat on the port. The start is decided
+  // two stages after the port.
+  localparam int unsigned IntakeStages = 2;
+  localparam int unsigned LookupLimit = 200;
+
+  longint unsigned cycle;
+  longint unsigned start_cycle[Carriers];
+  longint unsigned lookup_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (start) begin
+        start_cycle[lookup_tail[CarrierW-1:0]] <= cycle;
+      end
+    end
+  end
+
+  assign lookup_age = cycle - start_cycle[lookup_issue[CarrierW-1:0]] + IntakeStages;
+
+  a_lookup_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lookup_issue != lookup_tail) |-> request_take || (lookup_age < LookupLimit))
+  else
+    $error(
+        "%m: lookup of carrier %0d still waits %0d cycles after its window's first beat",
+        $sampled(
+            request_carrier
+        ),
+        $sampled(
+            lookup_age
+        )
+    );
 
   // ---------------------------------------------------------------------------
   // Region queue order

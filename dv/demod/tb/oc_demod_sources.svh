@@ -34,6 +34,9 @@ class oc_demod_sample_source;
   // Cycles by which each class starts late in every superframe, below 7,000
   int unsigned                  class_delay  [6];
 
+  // Every carrier of a class due in the same cycle, without a random phase
+  bit                           aligned;
+
   // Per carrier
   int unsigned                  next_symbol  [Carriers];
   int unsigned                  end_symbol   [Carriers];
@@ -121,7 +124,8 @@ class oc_demod_sample_source;
       period         = 25 << plan.class_of[c];
       next_symbol[c] = 0;
       end_symbol[c]  = plan.span_symbols(c);
-      due[c]         = now + 1 + class_delay[plan.class_of[c]] + urand_range(0, period - 1);
+      due[c]         = now + 1 + class_delay[plan.class_of[c]];
+      if (!aligned) due[c] += urand_range(0, period - 1);
       wheel[due[c] % WheelSize].push_back(c);
       carriers_left++;
     end

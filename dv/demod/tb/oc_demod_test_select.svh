@@ -25,6 +25,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_full_load t = new(env);
       test = t;
     end
+    "lookup_burst": begin
+      oc_demod_test_lookup_burst t = new(env);
+      test = t;
+    end
     "reset": begin
       oc_demod_test_reset t = new(env);
       test = t;

@@ -95,6 +95,36 @@ class oc_demod_test_full_load extends oc_demod_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Lookup burst: 64 class-3 carriers in phase, so that all 64 window starts of
+// a slot arrive in 64 consecutive cycles and queue for the burst table
+// -----------------------------------------------------------------------------
+class oc_demod_test_lookup_burst extends oc_demod_test;
+
+  int unsigned counts[6] = '{0, 0, 0, 64, 0, 0};
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    env.plan.assign_classes(counts);
+    env.plan.span_slots = 16;
+    env.plan.fill       = 100;
+    env.plan.esn0_db    = '{15.0};
+    env.plan.modcods    = '{0};
+    for (int c = 0; c < Carriers; c++) env.channel.set_level(c, 15.0);
+    env.samples.aligned = 1'b1;
+    superframes = 1;
+    lead        = 1;
+  endfunction
+
+  virtual function void check();
+    expect_all(StatusOk);
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
 // Reset in mid-traffic, then traffic again
 // -----------------------------------------------------------------------------
 class oc_demod_test_reset extends oc_demod_test;

@@ -186,7 +186,12 @@ module oc_demod_ingest
 
   // A window starts only on a carrier whose previous window and region are
   // finished. A start refused here leaves the record in the burst table,
-  // where the bank close sweeps it out with status GAP.
+  // where the bank close sweeps it out with status GAP. A source without
+  // skipped indices never meets the refusal, because a carrier's windows are
+  // at least 47 beats (1,175 cycles) apart, an end leaves within 64 cycles of
+  // the window's last beat, and a region queued 900 beats before the next
+  // start waits for at most about 64 regions of 40 cycles. A run of skipped
+  // indices that ends on the next window's first beat does meet it.
   assign start         = beat_valid && !bad && lookup.info_present && !active[beat_carrier] &&
       !busy[beat_carrier] && lookup_room && (offset == WindowStart - OffsetW'(settings.cfg.window));
 

@@ -49,6 +49,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_gap t = new(env);
       test = t;
     end
+    "gap_start": begin
+      oc_demod_test_gap_start t = new(env);
+      test = t;
+    end
     "silent": begin
       oc_demod_test_silent t = new(env);
       test = t;

@@ -76,6 +76,42 @@ class oc_demod_test_gap extends oc_demod_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// GAP on a window start: a run of skipped indices ends on the first beat of
+// the next slot's window, after the UW region on carrier 1 and inside it on
+// carrier 30, so the beat that cuts one window must start the next
+// -----------------------------------------------------------------------------
+class oc_demod_test_gap_start extends oc_demod_test;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    env.plan.class_of[1]  = 0;
+    env.plan.class_of[30] = 1;
+    env.plan.span_slots   = 4;
+    env.channel.set_level(1, 15.0);
+    env.channel.set_level(30, 15.0);
+    superframes = 2;
+  endfunction
+
+  virtual task body();
+    for (int symbol = 1024 + 900; symbol < 2048 + 8; symbol++)
+      env.samples.add_fault(1, first_sf, symbol, FaultSkip);
+    for (int symbol = 40; symbol < 1024 + 8; symbol++)
+      env.samples.add_fault(30, first_sf, symbol, FaultSkip);
+    super.body();
+  endtask
+
+  virtual function void check();
+    if (env.measure.status_count[StatusGap] != 2)
+      tb_error("gap_start", $sformatf("%0d GAP trailers, want 2",
+                                      env.measure.status_count[StatusGap]));
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
 // Silent carrier: open window closed at n + 2, unlooked-up slots at the close
 // -----------------------------------------------------------------------------
 class oc_demod_test_silent extends oc_demod_test;

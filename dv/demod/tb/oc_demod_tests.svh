@@ -96,11 +96,14 @@ endclass
 
 // -----------------------------------------------------------------------------
 // Lookup burst: 64 class-3 carriers in phase, so that all 64 window starts of
-// a slot arrive in 64 consecutive cycles and queue for the burst table
+// a slot arrive in 64 consecutive cycles and queue for the burst table. With
+// +NO_EPOCH=1 no MODCOD bank is valid, so every lookup gives a NO_EPOCH side
+// burst and the plan takes lookups only as fast as the output takes those.
 // -----------------------------------------------------------------------------
 class oc_demod_test_lookup_burst extends oc_demod_test;
 
   int unsigned counts[6] = '{0, 0, 0, 64, 0, 0};
+  bit          no_epoch;
 
   function new(oc_demod_env env);
     super.new(env);
@@ -116,10 +119,16 @@ class oc_demod_test_lookup_burst extends oc_demod_test;
     env.samples.aligned = 1'b1;
     superframes = 1;
     lead        = 1;
+    void'($value$plusargs("NO_EPOCH=%d", no_epoch));
   endfunction
 
+  virtual task configure();
+    super.configure();
+    if (no_epoch) env.write(RegBank0Epoch, 32'h0);
+  endtask
+
   virtual function void check();
-    expect_all(StatusOk);
+    expect_all(no_epoch ? StatusNoEpoch : StatusOk);
   endfunction
 
 endclass

@@ -314,11 +314,17 @@ class oc_demod_env;
     run_built(numbers, built);
   endtask
 
-  // Waits until the sources are done and the outputs have been quiet a while
+  // Waits until the sources are done and the outputs have been quiet a while.
+  // Long stalls end here, because one longer than the quiet time would leave
+  // groups and reports in their queues.
   task drain(int unsigned quiet = 6000, longint unsigned limit = 400_000);
     longint unsigned begin_cycle;
-    burst_sink.ready.held  = 1'b0;
-    report_sink.ready.held = 1'b0;
+    burst_sink.ready.held        = 1'b0;
+    report_sink.ready.held       = 1'b0;
+    burst_sink.ready.stall_ppm   = 0;
+    report_sink.ready.stall_ppm  = 0;
+    burst_sink.ready.stall_left  = 0;
+    report_sink.ready.stall_left = 0;
     begin_cycle = sys.cycle;
     while (samples.busy() || lists.busy() || sys.cycle - longint'(last_output) < quiet) begin
       @(posedge sys.clk);

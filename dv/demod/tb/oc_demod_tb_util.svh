@@ -89,3 +89,34 @@ endfunction
 
 // Interrupt pin, copied by the testbench top
 logic tb_irq;
+
+// -----------------------------------------------------------------------------
+// Ring monitor results
+// -----------------------------------------------------------------------------
+// A region event holds the ring count of its first beat, a window end the
+// count after its last stored beat.
+typedef struct {
+  longint      cycle;
+  int unsigned carrier;
+  int unsigned count;
+  int unsigned status;
+  bit          skip;
+} tb_ring_event_t;
+
+bit             tb_ring_monitor;
+int unsigned    tb_ring_occupancy_max;
+int unsigned    tb_ring_occupancy_carrier;
+int unsigned    tb_ring_faults;
+tb_ring_event_t tb_ring_regions[$];
+tb_ring_event_t tb_ring_ends[$];
+
+// Regions and window ends of one carrier, in order
+function automatic void tb_ring_windows(int unsigned carrier, ref tb_ring_event_t regions[$],
+                                        ref tb_ring_event_t ends[$]);
+  regions.delete();
+  ends.delete();
+  foreach (tb_ring_regions[i])
+    if (tb_ring_regions[i].carrier == carrier) regions.push_back(tb_ring_regions[i]);
+  foreach (tb_ring_ends[i])
+    if (tb_ring_ends[i].carrier == carrier) ends.push_back(tb_ring_ends[i]);
+endfunction

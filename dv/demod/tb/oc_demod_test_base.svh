@@ -4,6 +4,9 @@
 
 class oc_demod_test;
 
+  // Highest ring occupancy the specification allows at full load
+  localparam int unsigned RingOccupancyBound = 120;
+
   oc_demod_env env;
 
   // Knobs, each settable by a plusarg of the same name
@@ -76,6 +79,7 @@ class oc_demod_test;
     env.measure.print_statuses();
     check();
     check_latency();
+    report_ring();
     finish();
   endtask
 
@@ -96,6 +100,59 @@ class oc_demod_test;
       tb_error("latency", $sformatf("trailer %0d cycles after the last beat of its window",
                                     env.measure.latency_max));
   endfunction
+
+  // Highest occupancy of any ring, from the ring monitor
+  virtual function void report_ring();
+    if (!tb_ring_monitor) begin
+      $display("FIGURE ring_occupancy_max not measured, no ring monitor in the build");
+      return;
+    end
+    tb_figure("ring_occupancy_max", $sformatf("%0d (carrier %0d)", tb_ring_occupancy_max,
+                                              tb_ring_occupancy_carrier));
+    if (tb_ring_faults != 0)
+      tb_error("ring", $sformatf("%0d decisions without a region", tb_ring_faults));
+  endfunction
+
+  // A list up to 17 superframes ahead of the input waits only while slots
+  // without a record are written, at most 320 / 2^class cycles per list. The
+  // writes of one list can hold the first beat of the next, so each list is
+  // allowed its own share and that of the list before it.
+  function void check_list_holds(int unsigned skipped[$] = {});
+    int unsigned allowed;
+    int unsigned previous_share;
+    longint      held_total;
+    longint      share_total;
+    previous_share = 0;
+    held_total     = 0;
+    share_total    = 0;
+    foreach (env.lists.sent[i]) begin
+      oc_demod_list list;
+      int unsigned  share;
+      list  = env.lists.sent[i];
+      share = SlotsPerSf >> list.class_id;
+      allowed = share + previous_share;
+      previous_share = share;
+      if (list.sf inside {skipped}) continue;
+      held_total += list.held_cycles;
+      share_total += share;
+      if (list.held_cycles > allowed)
+        tb_error("lists", $sformatf("%s held %0d cycles, more than %0d", list.name(),
+                                    list.held_cycles, allowed));
+    end
+    if (held_total > share_total)
+      tb_error("lists", $sformatf("lists held %0d cycles in all, more than %0d", held_total,
+                                  share_total));
+    tb_figure({tb_test_name, "_list_held_cycles"}, $sformatf("%0d of %0d allowed", held_total,
+                                                             share_total));
+  endfunction
+
+  // Reads IRQ_STATUS and compares it with the causes expected
+  task expect_irq_status(logic [31:0] want);
+    logic [31:0] data;
+    env.read(RegIrqStatus, data);
+    if (data !== want)
+      tb_error("irq", $sformatf("IRQ_STATUS %03h, want %03h", data, want));
+  endtask
 
   // Status counts expected of every burst group
   function void expect_all(int unsigned status);

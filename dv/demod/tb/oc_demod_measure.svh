@@ -2,6 +2,19 @@
 // oc_demod_measure.svh : burst outcomes against the channel's true values
 // =============================================================================
 
+// One burst group as it left, for the checks of directed tests
+typedef struct {
+  longint      cycle;
+  int unsigned carrier;
+  int unsigned sf;
+  int unsigned start;
+  int unsigned header_status;
+  int unsigned status;
+  int unsigned written;
+  int unsigned dropped;
+  int          timing;
+} oc_demod_outcome_t;
+
 class oc_demod_measure;
 
   oc_demod_channel channel;
@@ -26,6 +39,7 @@ class oc_demod_measure;
   int unsigned     false_detections;
   longint          latency_max;
   int unsigned     latency_count;
+  oc_demod_outcome_t outcomes  [$];
 
   // Ring occupancy seen from the ports: newest beat taken per carrier against
   // the oldest tap of each LLR beat as it leaves. The pipeline's own delay is
@@ -172,6 +186,9 @@ class oc_demod_measure;
     header_status = header[carrier][61:59];
     status        = data[61:59];
     status_count[status]++;
+    outcomes.push_back('{cycle, carrier, header[carrier][45:22], header[carrier][21:13],
+                         header_status, status, data[36:27], data[46:37],
+                         sext(32'(estimate[carrier][46:37]), 10)});
     burst = truth[carrier];
     if (burst == null) begin
       unmatched++;
@@ -220,6 +237,17 @@ class oc_demod_measure;
   function real ber(string key);
     if (!bits.exists(key) || bits[key] == 0) return -1.0;
     return errors[key] / bits[key];
+  endfunction
+
+  // Outcome of the group of a carrier, superframe and start, if one came out
+  function bit find_outcome(int unsigned carrier, int unsigned sf, int unsigned start,
+                            output oc_demod_outcome_t outcome);
+    foreach (outcomes[i])
+      if (outcomes[i].carrier == carrier && outcomes[i].sf == sf && outcomes[i].start == start) begin
+        outcome = outcomes[i];
+        return 1'b1;
+      end
+    return 1'b0;
   endfunction
 
   function void print_statuses();

@@ -18,10 +18,12 @@ class oc_demod_list;
   int unsigned release_beat;
   int          release_symbol = -1;
 
-  // Cycles the list waited on s_list_tready, and its superframe distance then
+  // Cycles the list waited on s_list_tready, and when it was taken and how
+  // many superframes ahead of the samples
   longint      first_offer = -1;
   longint      taken_cycle = -1;
   int unsigned held_cycles;
+  int          taken_ahead;
 
   static function logic [63:0] header(int unsigned sf, int unsigned epoch, int unsigned class_id,
                                       int unsigned records);

@@ -56,6 +56,13 @@ class oc_demod_sample_source;
   int unsigned                  fault_value  [longint];
   bit                           silent       [Carriers];
 
+  // One carrier's symbols first to last of one superframe, sent a cycle
+  // apart instead of at the class rate
+  int                           rush_carrier = -1;
+  int unsigned                  rush_sf;
+  int unsigned                  rush_first;
+  int unsigned                  rush_last;
+
   // Rate of the last RateSpan cycles
   bit                           recent       [RateSpan];
   int unsigned                  recent_count;
@@ -128,13 +135,28 @@ class oc_demod_sample_source;
     tb_note(1, "samples", $sformatf("superframe %06h begins", current_sf));
   endfunction
 
+  function void rush(int unsigned carrier, int unsigned sf, int unsigned first,
+                     int unsigned last);
+    rush_carrier = carrier;
+    rush_sf      = sf & 24'hFFFFFF;
+    rush_first   = first;
+    rush_last    = last;
+  endfunction
+
+  function int unsigned period_of(int unsigned carrier, int unsigned symbol);
+    if (int'(carrier) == rush_carrier && current_sf == rush_sf && symbol >= rush_first &&
+        symbol <= rush_last)
+      return 1;
+    return 25 << plan.class_of[carrier];
+  endfunction
+
   function void next_of(int unsigned carrier);
     next_symbol[carrier]++;
     if (next_symbol[carrier] >= end_symbol[carrier] || silent[carrier]) begin
       carriers_left--;
       return;
     end
-    due[carrier] += 25 << plan.class_of[carrier];
+    due[carrier] += period_of(carrier, next_symbol[carrier]);
     wheel[due[carrier] % WheelSize].push_back(carrier);
   endfunction
 
@@ -314,6 +336,7 @@ class oc_demod_list_source;
           index++;
           if (index == current.beats.size()) begin
             current.taken_cycle = longint'(samples.now);
+            current.taken_ahead = sf_ahead(current.sf[7:0], samples.current_sf[7:0]);
             sent.push_back(current);
             lists++;
             current = null;

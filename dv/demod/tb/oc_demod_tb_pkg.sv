@@ -22,5 +22,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_errors.svh"
   `include "oc_demod_tests_targets.svh"
   `include "oc_demod_tests_channel.svh"
+  `include "oc_demod_tests_review.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -121,6 +121,26 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_channel t = new(env);
       test = t;
     end
+    "list_lead": begin
+      oc_demod_test_list_lead t = new(env);
+      test = t;
+    end
+    "output_stall": begin
+      oc_demod_test_output_stall t = new(env);
+      test = t;
+    end
+    "epoch_steps": begin
+      oc_demod_test_epoch_steps t = new(env);
+      test = t;
+    end
+    "missed": begin
+      oc_demod_test_missed t = new(env);
+      test = t;
+    end
+    "overrun": begin
+      oc_demod_test_overrun t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

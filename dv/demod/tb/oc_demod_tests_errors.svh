@@ -276,6 +276,7 @@ class oc_demod_test_list_hold extends oc_demod_test;
       tb_error("list_hold", $sformatf("list 18 ahead released %0d cycles after the input moved on",
                                       last.taken_cycle - wait_from));
     while (env.samples.busy() || env.lists.busy()) @(posedge env.sys.clk);
+    check_list_holds('{last.sf});
   endtask
 
 endclass
@@ -343,6 +344,10 @@ class oc_demod_test_window_write extends oc_demod_test;
     superframes = 2;
   endfunction
 
+  // Writes that land in an open window with a larger or a smaller W latched
+  int unsigned lowered;
+  int unsigned raised;
+
   virtual task body();
     bit done;
     configure();
@@ -350,14 +355,28 @@ class oc_demod_test_window_write extends oc_demod_test;
     fork
       begin
         while (!done) begin
+          int unsigned value;
           repeat (urand_range(2000, 12_000)) @(posedge env.sys.clk);
-          if (!done) env.write(RegWindow, urand_range(3, 8));
+          if (done) break;
+          value = urand_range(3, 8);
+          foreach (env.model.windows[c])
+            if (env.model.windows[c].open) begin
+              if (env.model.windows[c].w > int'(value)) lowered++;
+              if (env.model.windows[c].w < int'(value)) raised++;
+            end
+          env.write(RegWindow, value);
         end
       end
     join_none
     env.run_superframes(first_sf, superframes);
     done = 1'b1;
   endtask
+
+  virtual function void check();
+    tb_figure("window_write_in_window", $sformatf("%0d lowered, %0d raised", lowered, raised));
+    if (lowered == 0 || raised == 0)
+      tb_error("window_write", "W not written both ways while a window was open");
+  endfunction
 
 endclass
 

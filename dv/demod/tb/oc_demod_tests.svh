@@ -238,7 +238,7 @@ class oc_demod_test_registers extends oc_demod_test;
     expect_read(RegIrqEnable, 32'h0);
     expect_read(RegWindow, 32'd8);
     expect_read(RegThreshold, 32'd144);
-    expect_read(RegLoopGain, 32'h0000_0601);
+    expect_read(RegLoopGain, 32'h0000_0801);
     expect_read(RegPilot, 32'h0000_4B1E);
     expect_read(RegUw0, 32'h1ACF_FC1D);
     expect_read(RegUw0 + 4, 32'h5E4D_3A27);

@@ -131,25 +131,26 @@ class oc_demod_test_output_stall extends oc_demod_test;
     env.scoreboard.allow_report_drop = 1'b1;
     env.model.trailer_margin         = 400_000;
     configure();
-    // Both outputs held, then m_burst alone, then m_report alone while
-    // m_burst takes every beat, for longer than the report queue lasts
+    // m_report alone held for longer than its queue lasts while m_burst takes
+    // every beat, then m_burst alone, then both
     fork
       begin
-        repeat (50_000) @(posedge env.sys.clk);
-        env.burst_sink.ready.held  = 1'b1;
-        env.report_sink.ready.held = 1'b1;
-        repeat (50_000) @(posedge env.sys.clk);
-        env.burst_sink.ready.held  = 1'b0;
-        env.report_sink.ready.held = 1'b0;
-        repeat (30_000) @(posedge env.sys.clk);
+        env.burst_sink.ready.ready_percent = 100;
+        env.burst_sink.ready.stall_ppm     = 0;
+        env.report_sink.ready.held         = 1'b1;
+        repeat (220_000) @(posedge env.sys.clk);
+        env.report_sink.ready.held         = 1'b0;
+        env.burst_sink.ready.ready_percent = burst_ready;
+        env.burst_sink.ready.stall_ppm     = stall_ppm;
+        repeat (10_000) @(posedge env.sys.clk);
         env.burst_sink.ready.held = 1'b1;
         repeat (50_000) @(posedge env.sys.clk);
         env.burst_sink.ready.held = 1'b0;
         repeat (20_000) @(posedge env.sys.clk);
-        env.burst_sink.ready.ready_percent = 100;
-        env.burst_sink.ready.stall_ppm     = 0;
-        env.report_sink.ready.held         = 1'b1;
-        repeat (200_000) @(posedge env.sys.clk);
+        env.burst_sink.ready.held  = 1'b1;
+        env.report_sink.ready.held = 1'b1;
+        repeat (50_000) @(posedge env.sys.clk);
+        env.burst_sink.ready.held  = 1'b0;
         env.report_sink.ready.held = 1'b0;
       end
     join_none

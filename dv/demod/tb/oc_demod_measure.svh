@@ -243,7 +243,8 @@ class oc_demod_measure;
   function bit find_outcome(int unsigned carrier, int unsigned sf, int unsigned start,
                             output oc_demod_outcome_t outcome);
     foreach (outcomes[i])
-      if (outcomes[i].carrier == carrier && outcomes[i].sf == sf && outcomes[i].start == start) begin
+      if (outcomes[i].carrier == carrier && outcomes[i].sf == sf &&
+          outcomes[i].start == start) begin
         outcome = outcomes[i];
         return 1'b1;
       end

@@ -4,7 +4,7 @@
 
 class oc_demod_test;
 
-  // Highest ring occupancy the specification allows at full load
+  // Highest ring occupancy allowed on the worst mixes
   localparam int unsigned RingOccupancyBound = 120;
 
   oc_demod_env env;
@@ -128,9 +128,9 @@ class oc_demod_test;
     foreach (env.lists.sent[i]) begin
       oc_demod_list list;
       int unsigned  share;
-      list  = env.lists.sent[i];
-      share = SlotsPerSf >> list.class_id;
-      allowed = share + previous_share;
+      list           = env.lists.sent[i];
+      share          = SlotsPerSf >> list.class_id;
+      allowed        = share + previous_share;
       previous_share = share;
       if (list.sf inside {skipped}) continue;
       held_total += list.held_cycles;

@@ -252,7 +252,8 @@ class oc_demod_test_epoch_steps extends oc_demod_test;
     // Bank 0 is free once its last superframe has closed, and bank 1 is held
     // by the table of the last superframe, which no later beat closes
     env.read(RegStatus, status);
-    if (status !== 32'h5) tb_error("epoch_steps", $sformatf("STATUS %08h at the end, want 5", status));
+    if (status !== 32'h5)
+      tb_error("epoch_steps", $sformatf("STATUS %08h at the end, want 5", status));
     expect_write(RegBank0Mc, modcod_word(0, 12), RespOkay);
     expect_write(RegBank1Mc, modcod_word(0, 12), RespSlverr);
   endtask
@@ -335,7 +336,8 @@ class oc_demod_test_missed extends oc_demod_window_test;
     tb_figure("missed_windows", $sformatf("%0d MISSED of %0d silent windows, %0d false detections",
                                           missed, silent_windows, env.measure.false_detections));
     if (env.measure.status_count[StatusOverrun] != 0)
-      tb_error("missed", $sformatf("%0d OVERRUN trailers", env.measure.status_count[StatusOverrun]));
+      tb_error("missed", $sformatf("%0d OVERRUN trailers",
+                                   env.measure.status_count[StatusOverrun]));
     if (env.measure.noise_windows != silent_windows)
       tb_error("missed", $sformatf("%0d noise-only groups, %0d silent windows sent",
                                    env.measure.noise_windows, silent_windows));

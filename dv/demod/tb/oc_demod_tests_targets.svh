@@ -300,7 +300,8 @@ class oc_demod_test_worst_mix extends oc_demod_test;
     tb_figure({"ring_occupancy_bound_", name}, $sformatf("%0d (carrier %0d)",
               env.measure.occupancy_max, env.measure.occupancy_carrier));
     if (env.measure.latency_count == 0) tb_error("worst_mix", "no trailer latency measured");
-    if (!tb_ring_monitor) tb_error("worst_mix", "no ring monitor in the build, occupancy not measured");
+    if (!tb_ring_monitor)
+      tb_error("worst_mix", "no ring monitor in the build, occupancy not measured");
     else if (tb_ring_occupancy_max > RingOccupancyBound)
       tb_error("worst_mix", $sformatf("ring of carrier %0d held %0d beats, more than %0d",
                                       tb_ring_occupancy_carrier, tb_ring_occupancy_max,

@@ -42,8 +42,9 @@ class oc_demod_measure;
   oc_demod_outcome_t outcomes  [$];
 
   // Ring occupancy seen from the ports: newest beat taken per carrier against
-  // the oldest tap of each LLR beat as it leaves. The pipeline's own delay is
-  // counted in, so this is an upper bound.
+  // the oldest tap of each LLR beat as it leaves. UW regions waiting for the
+  // engine and beats the pipeline never reads are not seen here, so the ring
+  // monitor's figure is the one held to the bound.
   int              newest      [Carriers];
   logic [7:0]      newest_sf   [Carriers];
   int              occupancy_max;

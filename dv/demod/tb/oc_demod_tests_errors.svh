@@ -194,6 +194,7 @@ class oc_demod_test_list_rules extends oc_demod_test;
   function oc_demod_list make(int unsigned carrier, int unsigned sf, int unsigned epoch,
                               int unsigned class_id, int unsigned starts[$], int records = -1);
     oc_demod_list list;
+    int           last;
     list          = new();
     list.carrier  = carrier;
     list.sf       = sf & 24'hFFFFFF;
@@ -201,11 +202,17 @@ class oc_demod_test_list_rules extends oc_demod_test;
     list.class_id = class_id;
     list.beats.push_back(oc_demod_list::header(sf, epoch, class_id,
                                                records < 0 ? starts.size() : records));
+    last = -1;
     foreach (starts[i]) begin
       oc_demod_burst_truth burst;
       list.beats.push_back(oc_demod_list::record(100 + i, starts[i], 0));
-      if (starts[i] < 320 && starts[i] % (1 << class_id) == 0 &&
-          (starts[i] >> class_id) < env.plan.slots_of(carrier)) begin
+
+      // A record that does not start above the last one taken is dropped, so
+      // the burst drawn for the first record of that slot stays
+      if (starts[i] >= 320 || starts[i] % (1 << class_id) != 0 || int'(starts[i]) <= last)
+        continue;
+      last = starts[i];
+      if ((starts[i] >> class_id) < env.plan.slots_of(carrier)) begin
         burst = env.channel.draw_burst(carrier, list.sf, starts[i] >> class_id, class_id,
                                        env.plan.window, 15.0);
         burst.tid = 100 + i;
@@ -312,6 +319,7 @@ class oc_demod_test_list_hold extends oc_demod_test;
       tb_error("list_hold", $sformatf("list 18 ahead released %0d cycles after the input moved on",
                                       last.taken_cycle - wait_from));
     while (env.samples.busy() || env.lists.busy()) @(posedge env.sys.clk);
+    check_list_holds('{last.sf});
   endtask
 
 endclass
@@ -379,6 +387,10 @@ class oc_demod_test_window_write extends oc_demod_test;
     superframes = 2;
   endfunction
 
+  // Writes that land in an open window with a larger or a smaller W latched
+  int unsigned lowered;
+  int unsigned raised;
+
   virtual task body();
     bit done;
     configure();
@@ -386,14 +398,28 @@ class oc_demod_test_window_write extends oc_demod_test;
     fork
       begin
         while (!done) begin
+          int unsigned value;
           repeat (urand_range(2000, 12_000)) @(posedge env.sys.clk);
-          if (!done) env.write(RegWindow, urand_range(3, 8));
+          if (done) break;
+          value = urand_range(3, 8);
+          foreach (env.model.windows[c])
+            if (env.model.windows[c].open) begin
+              if (env.model.windows[c].w > int'(value)) lowered++;
+              if (env.model.windows[c].w < int'(value)) raised++;
+            end
+          env.write(RegWindow, value);
         end
       end
     join_none
     env.run_superframes(first_sf, superframes);
     done = 1'b1;
   endtask
+
+  virtual function void check();
+    tb_figure("window_write_in_window", $sformatf("%0d lowered, %0d raised", lowered, raised));
+    if (lowered == 0 || raised == 0)
+      tb_error("window_write", "W not written both ways while a window was open");
+  endfunction
 
 endclass
 

@@ -499,8 +499,8 @@ s (0 to 3):
 
 Products with conj(u_k) need no multiplier, because u_k is (+-1) + j(+-1).
 The best candidate p^ has the largest M, the earliest on a tie. The burst is
-detected when 16 M(p^) >= T * E(p^), so a region of zeros is detected only
-when T is 0. The metric field is D(M(p^)) -
+detected when 16 M(p^) >= T * E(p^), so a region of zeros, where both sides
+are 0, is detected whatever T is. The metric field is D(M(p^)) -
 D(16 E(p^)) saturated to 12 bits, with D of section 7.6, and -2048 when
 M(p^) is 0.
 
@@ -744,8 +744,8 @@ With the output ready, a burst's trailer leaves within 4,096 cycles of the
 last beat of its window. At the full load of the class grid (64 carriers,
 204.5 Msym/s), no beat is lost and no ring overruns: each carrier's ring
 holds 128 beats, and the occupancy of a ring, beats from the oldest unread
-to the newest stored, stays at or below 120 on the mixes of section 7 of the
-architecture.
+to the newest stored, stays at or below 120 on the worst mixes of the
+architecture document (section 6).
 
 11 Reset
 ========

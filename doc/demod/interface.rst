@@ -744,8 +744,8 @@ With the output ready, a burst's trailer leaves within 4,096 cycles of the
 last beat of its window. At the full load of the class grid (64 carriers,
 204.5 Msym/s), no beat is lost and no ring overruns: each carrier's ring
 holds 128 beats, and the occupancy of a ring, beats from the oldest unread
-to the newest stored, stays at or below 120 on the worst mixes of the
-architecture document (section 6).
+to the newest stored, stays at or below 120 on the worst mixes given in
+section 6 of the Oystercatcher Burst Demodulator Design.
 
 11 Reset
 ========

@@ -158,6 +158,7 @@ class oc_demod_test_list_rules extends oc_demod_test;
   function oc_demod_list make(int unsigned carrier, int unsigned sf, int unsigned epoch,
                               int unsigned class_id, int unsigned starts[$], int records = -1);
     oc_demod_list list;
+    int           last_start;
     list          = new();
     list.carrier  = carrier;
     list.sf       = sf & 24'hFFFFFF;
@@ -165,11 +166,17 @@ class oc_demod_test_list_rules extends oc_demod_test;
     list.class_id = class_id;
     list.beats.push_back(oc_demod_list::header(sf, epoch, class_id,
                                                records < 0 ? starts.size() : records));
+    last_start = -1;
     foreach (starts[i]) begin
       oc_demod_burst_truth burst;
       list.beats.push_back(oc_demod_list::record(100 + i, starts[i], 0));
-      if (starts[i] < 320 && starts[i] % (1 << class_id) == 0 &&
-          (starts[i] >> class_id) < env.plan.slots_of(carrier)) begin
+
+      // A record not above the last one taken is dropped, so its slot keeps
+      // the burst of the earlier record
+      if (starts[i] >= 320 || starts[i] % (1 << class_id) != 0 || int'(starts[i]) <= last_start)
+        continue;
+      last_start = starts[i];
+      if ((starts[i] >> class_id) < env.plan.slots_of(carrier)) begin
         burst = env.channel.draw_burst(carrier, list.sf, starts[i] >> class_id, class_id,
                                        env.plan.window, 15.0);
         burst.tid = 100 + i;

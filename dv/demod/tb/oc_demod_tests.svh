@@ -322,52 +322,114 @@ class oc_demod_test_registers extends oc_demod_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// Interrupt clear against an event a few cycles either side of it
+// Interrupt clear against an event a few cycles either side of it, then the
+// trailer causes against their trailers on m_burst
 // -----------------------------------------------------------------------------
-// The event is a beat counted in BAD_BEATS. It is taken to happen in the cycle
-// its beat is taken, and the clearing write in the cycle its data is taken, so
-// the bit must stay set when the beat comes in that cycle or later.
+// The race event is a beat counted in BAD_BEATS, and the offset is the cycle
+// its beat is taken less that of the clearing write. From offset 0 on the bit
+// stays set, below -8 it is clear, and in between either is accepted.
 class oc_demod_test_irq_race extends oc_demod_test;
+
+  localparam int unsigned Carrier   = 4;
+  localparam int          RaceEarly = -8;
+  localparam logic [31:0] TrailerIrqs = 32'h1F;
+
+  // Race outcomes inside the uncertain offsets
+  int unsigned tried     [int];
+  int unsigned left_set;
+  int unsigned left_clear;
+
+  // First trailer of each status: cycle, irq then, and the bit read before
+  // and after the test's own clear
+  int unsigned trailers  [8];
+  bit          irq_seen  [8];
+  bit          bit_before[8];
+  bit          bit_after [8];
+  int unsigned statuses  [$];
+  bit          race_done;
+  bit          clearing;
 
   function new(oc_demod_env env);
     super.new(env);
   endfunction
 
   virtual function void set_defaults();
-    env.plan.class_of[4] = 0;
-    env.plan.span_slots  = 1;
-    env.plan.fill        = 0;
-    env.channel.set_level(4, 15.0);
-    superframes = 1;
+    env.plan.class_of[Carrier] = 0;
+    env.plan.span_slots        = 4;
+    env.channel.set_level(Carrier, 15.0);
+    superframes = 3;
     axi_delay   = 0;
   endfunction
 
+  virtual task configure();
+    super.configure();
+    env.write(RegIrqEnable, TrailerIrqs);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+  function oc_demod_list slot_list(int unsigned sf, int unsigned epoch, int unsigned slots[$]);
+    oc_demod_list list;
+    list          = new();
+    list.carrier  = Carrier;
+    list.sf       = sf & 24'hFFFFFF;
+    list.epoch    = epoch;
+    list.class_id = 0;
+    list.beats.push_back(oc_demod_list::header(sf, epoch, 0, slots.size()));
+    foreach (slots[i]) begin
+      oc_demod_burst_truth burst;
+      burst     = env.channel.draw_burst(Carrier, list.sf, slots[i], 0, env.plan.window, 15.0);
+      burst.tid = 200 + 4 * (sf - first_sf) + i;
+      env.channel.add_burst(burst);
+      list.beats.push_back(oc_demod_list::record(burst.tid, slots[i], 0));
+    end
+    return list;
+  endfunction
+
+  // The race runs in a superframe without records. The next one holds an OK,
+  // a MISSED, a GAP and a LATE burst, and the last one a NO_EPOCH burst,
+  // because epoch 200 is 200 past the first epoch of bank 0.
+  task build(ref int unsigned numbers[$], ref oc_demod_list built[$]);
+    oc_demod_list        list;
+    oc_demod_burst_truth silent;
+    int unsigned         none[$];
+    numbers = '{first_sf, first_sf + 1, first_sf + 2};
+    built.push_back(slot_list(first_sf, 0, none));
+
+    list           = slot_list(first_sf + 1, 0, '{0, 1, 2, 3});
+    silent         = env.channel.find(Carrier, first_sf + 1, 1);
+    silent.present = 1'b0;
+    env.samples.add_fault(Carrier, first_sf + 1, 2048 + 500, FaultSkip);
+    list.release_beat   = 4;
+    list.release_symbol = 3072 + 600;
+    built.push_back(list);
+
+    built.push_back(slot_list(first_sf + 2, 200, '{0}));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Race
+  // ---------------------------------------------------------------------------
   task bad_beat();
-    env.marked_user = {SymbolW'(400_000), SfTagW'(first_sf), CarrierW'(4)};
+    env.marked_user = {SymbolW'(400_000), SfTagW'(first_sf), CarrierW'(Carrier)};
     env.samples.send_raw('0, env.marked_user);
   endtask
 
-  virtual task body();
+  task race();
     logic [31:0] data;
     logic [1:0]  resp;
     bit          aborted;
-    int unsigned tried[int];
+    int          earliest;
 
-    configure();
-    fork
-      env.run_superframes(first_sf, superframes);
-    join_none
-    while (!env.samples.started) @(posedge env.sys.clk);
-    repeat (100) @(posedge env.sys.clk);
-
-    for (int attempt = 0; attempt < 28; attempt++) begin
+    for (int attempt = 0; attempt < 48; attempt++) begin
       int     delay;
       longint offset;
-      bit     want;
 
+      // The first beat sets the bit well before the race
       bad_beat();
-      repeat (6) @(posedge env.sys.clk);
-      delay = attempt % 7 - 3;
+      repeat (12) @(posedge env.sys.clk);
+      delay = attempt % 16 - 12;
       fork
         begin
           if (delay < 0) repeat (-delay) @(posedge env.sys.clk);
@@ -379,18 +441,114 @@ class oc_demod_test_irq_race extends oc_demod_test;
         end
       join
       offset = env.marked_sample - env.last_write;
-      want   = offset >= 0;
-      repeat (6) @(posedge env.sys.clk);
+      repeat (12) @(posedge env.sys.clk);
       env.read(RegIrqStatus, data);
       tried[int'(offset)]++;
-      if (data[6] !== want)
-        tb_error("irq_race", $sformatf("beat %0d cycles after the clearing write: bit %b, want %b",
-                                       offset, data[6], want));
-      if (!want) env.write(RegIrqStatus, 32'h40);
+      if (offset >= 0 && data[6] !== 1'b1)
+        tb_error("irq_race", $sformatf("beat %0d cycles after the clearing write: bit clear",
+                                       offset));
+      else if (offset < RaceEarly && data[6] !== 1'b0)
+        tb_error("irq_race", $sformatf("beat %0d cycles before the clearing write: bit set",
+                                       -offset));
+      else if (offset < 0 && offset >= RaceEarly) begin
+        if (data[6]) left_set++;
+        else left_clear++;
+      end
     end
+
     foreach (tried[o]) $display("irq_race: offset %0d tried %0d times", o, tried[o]);
+    $display("irq_race: %0d clearing writes within 8 cycles after the beat, %0d left the bit set",
+             left_set + left_clear, left_set);
     if (!tried.exists(0)) tb_error("irq_race", "no beat in the cycle of the clearing write");
-    while (env.samples.busy()) @(posedge env.sys.clk);
+    if (left_set + left_clear == 0) tb_error("irq_race", "no clearing write within 8 cycles");
+    earliest = 0;
+    foreach (tried[o]) if (o < earliest) earliest = o;
+    if (earliest >= RaceEarly) tb_error("irq_race", "no clearing write 9 or more cycles late");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Trailer causes
+  // ---------------------------------------------------------------------------
+  // The bit of a status must be set when its first trailer leaves, so irq is
+  // high in that cycle with only the trailer causes enabled.
+  task watch_trailers();
+    forever begin
+      int unsigned status;
+      @(posedge env.sys.clk);
+      if (!(env.sys.rst_n && env.burst_vif.tvalid && env.burst_vif.tready &&
+            env.burst_vif.tlast && env.burst_vif.tdata[63:62] == KindTrailer))
+        continue;
+      status = env.burst_vif.tdata[61:59];
+      if (status == StatusOk || status > StatusNoEpoch) continue;
+      trailers[status]++;
+      if (trailers[status] > 1) continue;
+      irq_seen[status] = tb_irq;
+      statuses.push_back(status);
+    end
+  endtask
+
+  // Reads the bit after the trailer, clears it and reads it again. Only this
+  // task clears trailer causes.
+  task clear_trailer_bits();
+    logic [31:0] data;
+    forever begin
+      int unsigned status;
+      while (!race_done || statuses.size() == 0) @(posedge env.sys.clk);
+      status   = statuses.pop_front();
+      clearing = 1'b1;
+      env.read(RegIrqStatus, data);
+      bit_before[status] = data[status-1];
+      env.write(RegIrqStatus, 32'(1) << (status - 1));
+      env.read(RegIrqStatus, data);
+      bit_after[status] = data[status-1];
+      clearing          = 1'b0;
+    end
+  endtask
+
+  virtual task body();
+    int unsigned  numbers[$];
+    oc_demod_list built[$];
+
+    configure();
+    build(numbers, built);
+    fork
+      env.run_built(numbers, built);
+      watch_trailers();
+    join_none
+    while (!env.samples.started) @(posedge env.sys.clk);
+    repeat (100) @(posedge env.sys.clk);
+    race();
+    race_done = 1'b1;
+
+    fork
+      clear_trailer_bits();
+    join_none
+    while (env.samples.busy() || env.lists.busy()) @(posedge env.sys.clk);
+    repeat (6000) @(posedge env.sys.clk);
+    while (statuses.size() != 0 || clearing) @(posedge env.sys.clk);
+  endtask
+
+  // The clear is exact only when no other trailer of the status followed
+  virtual function void check();
+    int unsigned want[$] = '{StatusMissed, StatusLate, StatusGap, StatusNoEpoch};
+    foreach (want[i])
+      if (trailers[want[i]] == 0)
+        tb_error("irq_race", $sformatf("no trailer with status %s", status_name(want[i])));
+    for (int status = StatusMissed; status <= StatusNoEpoch; status++) begin
+      string note;
+      if (trailers[status] == 0) continue;
+      if (!irq_seen[status])
+        tb_error("irq_race", $sformatf("irq low as the first %s trailer left", status_name(status)));
+      if (!bit_before[status])
+        tb_error("irq_race", $sformatf("%s clear after its trailer left", status_name(status)));
+      if (trailers[status] == 1 && bit_after[status])
+        tb_error("irq_race", $sformatf("%s set after its clear", status_name(status)));
+      note = "";
+      if (trailers[status] > 1) note = " (not checked)";
+      $display("irq_race: %0d %s trailers, irq %b, bit %b before and %b after the clear%s",
+               trailers[status], status_name(status), irq_seen[status], bit_before[status],
+               bit_after[status], note);
+    end
+  endfunction
 
 endclass

@@ -67,9 +67,17 @@ module oc_demod_plan_checker
   assert property (@(posedge clk) !rst_n |-> !s_list_tready && !req_ready)
   else $error("plan ready in reset");
 
-  // Valid is a flop, low from the first edge in reset.
+  // Valid is a flop, low from the second edge in reset on. The edge count
+  // has a known start because $past of the first edge reads a random value
+  // in a simulator that starts from one.
+  logic in_reset;
+
+  initial in_reset = 1'b0;
+
+  always @(posedge clk) in_reset <= !rst_n;
+
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !side_valid && !rsp_valid)
+  assert property (@(posedge clk) !rst_n && in_reset |-> !side_valid && !rsp_valid)
   else $error("plan valid in reset");
 
   // ---------------------------------------------------------------------------

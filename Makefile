@@ -131,40 +131,71 @@ test-demod: $(DEMOD_BUILD)/sim.f
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# Every line of the test list is run in Verilator from one coverage build per
-# set of build options. A line of the other simulator that fails in Verilator
-# is left out of the figures and named in the output.
+# Each block is measured alone. Every line of its test list is run in
+# Verilator from one coverage build per set of build options. A line of the
+# other simulator that fails in Verilator is left out of the figures and named
+# in the output. make coverage measures both blocks and fails if either fails.
 COV_BUILD := build/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_JOBS := $(JOBS)
 COV_MINIMUM := 90
-COV_EXCLUSIONS := dv/coverage/exclusions.txt
-COV_REPORT := python3 dv/coverage/report.py --rtl $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) \
-              --cover-file dv/checkers/oc_cover.sv --scope $(TB_TOP).u_dut \
-              --minimum $(COV_MINIMUM) --out $(COV_BUILD)
+
+# Report of one block: name, RTL list, exclusions, cover file and DUT scope
+cov_report = python3 dv/coverage/report.py --block $(1) --rtl $(2) --exclusions $(3) \
+             --cover-file $(4) --scope $(5) --minimum $(COV_MINIMUM) --out $(COV_OUT)
+
+# Settings of each block
+coverage-btp: COV_OUT     := $(COV_BUILD)/btp
+coverage-btp: COV_TOP     := $(TB_TOP)
+coverage-btp: COV_LIST    := $(TEST_LIST)
+coverage-btp: COV_SOURCES  = $(RTL) $(MODELS) $(CHECKERS) "-f $(TB_LIST)"
+coverage-btp: COV_NEEDS   :=
+coverage-btp: COV_REPORT   = $(call cov_report,scheduler,$(RTL_LIST),dv/coverage/exclusions.txt,\
+                             dv/checkers/oc_cover.sv,$(TB_TOP).u_dut)
+
+coverage-demod: COV_OUT     := $(COV_BUILD)/demod
+coverage-demod: COV_TOP     := $(DEMOD_TB_TOP)
+coverage-demod: COV_LIST    := $(DEMOD_TEST_LIST)
+coverage-demod: COV_SOURCES  = $(DEMOD_RTL) $(MODELS) $(call read_list,$(DEMOD_CHECKERS)) \
+                               "-f $(DEMOD_TB_LIST)"
+coverage-demod: COV_NEEDS    = $(DEMOD_NEEDS_RTL)
+coverage-demod: COV_REPORT   = $(call cov_report,demodulator,$(DEMOD_RTL_LIST),\
+                               dv/demod/coverage/exclusions.txt,dv/demod/checkers/oc_demod_cover.sv,\
+                               $(DEMOD_TB_TOP).u_dut)
 
 # One run from its line in runs.txt: name, build folder, test, seed, simulator
 # column, known-issue flag and plusargs
 COV_RUN = run=$$1; dir=$$2; name=$$3; seed=$$4; simulator=$$5; known=$$6; shift 6; \
-  log=$(COV_BUILD)/log/$$run.log; \
-  if [ -x $$dir/V$(TB_TOP) ] && $$dir/V$(TB_TOP) +TEST=$$name +verilator+seed+$$seed \
-       +verilator+rand+reset+2 "$$@" +verilator+coverage+file+$(COV_BUILD)/runs/$$run.dat \
+  log=$(COV_OUT)/log/$$run.log; \
+  if [ -x $$dir/V$(COV_TOP) ] && $$dir/V$(COV_TOP) +TEST=$$name +verilator+seed+$$seed \
+       +verilator+rand+reset+2 "$$@" +verilator+coverage+file+$(COV_OUT)/runs/$$run.dat \
        < /dev/null > $$log 2>&1; then \
     echo "counted $$name $$seed ($$simulator line)"; \
   else \
-    rm -f $(COV_BUILD)/runs/$$run.dat; \
+    rm -f $(COV_OUT)/runs/$$run.dat; \
     if [ "$$simulator" = verilator ] && [ $$known -eq 0 ]; then \
-      touch $(COV_BUILD)/log/$$run.fail; echo "FAIL $$name $$seed ($$log)"; \
+      touch $(COV_OUT)/log/$$run.fail; echo "FAIL $$name $$seed ($$log)"; \
     else echo "not counted $$name $$seed ($$simulator line), fails in Verilator ($$log)"; fi; \
   fi
 
-.PHONY: coverage
+.PHONY: coverage coverage-btp coverage-demod
 
 coverage:
-	@rm -rf $(COV_BUILD); mkdir -p $(COV_BUILD)/runs $(COV_BUILD)/log
-	@printf '%s\n' $(RTL) $(MODELS) $(CHECKERS) "-f $(TB_LIST)" > $(COV_BUILD)/sim.f
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-btp || status=1; \
+	$(MAKE) --no-print-directory coverage-demod || status=1; \
+	echo "coverage of each block"; \
+	for block in btp demod; do \
+	  cat $(COV_BUILD)/$$block/verdict.txt 2> /dev/null || echo "$$block: FAILED, no report"; \
+	done; \
+	exit $$status
+
+coverage-btp coverage-demod:
+	$(COV_NEEDS)
+	@rm -rf $(COV_OUT); mkdir -p $(COV_OUT)/runs $(COV_OUT)/log
+	@printf '%s\n' $(COV_SOURCES) > $(COV_OUT)/sim.f
 	@start=$$(date +%s); status=0; built=" "; index=0; \
-	: > $(COV_BUILD)/runs.txt; \
+	: > $(COV_OUT)/runs.txt; \
 	while read -r name simulator seed words; do \
 	  case "$$name" in ""|\#*) continue ;; esac; \
 	  plusargs=""; options=""; known=0; \
@@ -176,22 +207,22 @@ coverage:
 	    esac; \
 	  done; \
 	  index=$$((index + 1)); \
-	  dir=$(COV_BUILD)/build_$$(echo "$$options" | cksum | cut -d' ' -f1); \
+	  dir=$(COV_OUT)/build_$$(echo "$$options" | cksum | cut -d' ' -f1); \
 	  case "$$built" in *" $$dir "*) ;; \
 	    *) built="$$built$$dir "; \
-	       $(VERILATOR_BUILD) $(COV_FLAGS) -f $(COV_BUILD)/sim.f $$options -Mdir $$dir \
+	       $(call verilator_build,$(COV_TOP)) $(COV_FLAGS) -f $(COV_OUT)/sim.f $$options -Mdir $$dir \
 	         < /dev/null > $$dir.log 2>&1 || echo "coverage: build failed, see $$dir.log" ;; \
 	  esac; \
 	  echo "$$(printf '%02d' $$index)_$${name}_$$seed $$dir $$name $$seed $$simulator" \
-	    "$$known$$plusargs" >> $(COV_BUILD)/runs.txt; \
-	done < $(TEST_LIST); \
-	xargs -P $(COV_JOBS) -L 1 sh -c '$(COV_RUN)' run < $(COV_BUILD)/runs.txt; \
-	! ls $(COV_BUILD)/log/*.fail > /dev/null 2>&1 || status=1; \
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/runs/*.dat \
-	  > $(COV_BUILD)/log/merge.log 2>&1 || { cat $(COV_BUILD)/log/merge.log; exit 1; }; \
-	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat \
-	  > $(COV_BUILD)/log/annotate.log 2>&1 || { cat $(COV_BUILD)/log/annotate.log; exit 1; }; \
-	$(COV_REPORT) --merged $(COV_BUILD)/merged.dat --runs $(COV_BUILD)/runs || status=1; \
+	    "$$known$$plusargs" >> $(COV_OUT)/runs.txt; \
+	done < $(COV_LIST); \
+	xargs -P $(COV_JOBS) -L 1 sh -c '$(COV_RUN)' run < $(COV_OUT)/runs.txt; \
+	! ls $(COV_OUT)/log/*.fail > /dev/null 2>&1 || status=1; \
+	verilator_coverage --write $(COV_OUT)/merged.dat $(COV_OUT)/runs/*.dat \
+	  > $(COV_OUT)/log/merge.log 2>&1 || { cat $(COV_OUT)/log/merge.log; exit 1; }; \
+	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat \
+	  > $(COV_OUT)/log/annotate.log 2>&1 || { cat $(COV_OUT)/log/annotate.log; exit 1; }; \
+	$(COV_REPORT) --merged $(COV_OUT)/merged.dat --runs $(COV_OUT)/runs || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 

@@ -64,13 +64,14 @@ def read_exclusions(path):
         if not match:
             fail(f"{path}:{number}: want file, line range or /pattern/, and a reason")
         pattern, selector, kind, reason = match.groups()
+        unit, _, pattern = pattern.rpartition(":")
         if selector.startswith("/"):
             test = re.compile(selector[1:-1])
         else:
             first, _, last = selector.partition("-")
             test = range(int(first), int(last or first) + 1)
-        exclusions.append({"where": f"{path}:{number}", "file": pattern, "test": test,
-                           "kind": kind, "reason": reason, "points": 0})
+        exclusions.append({"where": f"{path}:{number}", "unit": unit, "file": pattern,
+                           "test": test, "kind": kind, "reason": reason, "points": 0})
     return exclusions
 
 
@@ -92,9 +93,12 @@ def unit_of(fields, scope):
     return hierarchy.split(".")[0] or os.path.basename(fields["f"])
 
 
-def excluded(fields, exclusions, sources):
+# An exclusion whose file is written unit:file holds in that unit only
+def excluded(fields, unit, exclusions, sources):
     for exclusion in exclusions:
         if not fnmatch.fnmatch(fields["f"], exclusion["file"]):
+            continue
+        if exclusion["unit"] and exclusion["unit"] != unit:
             continue
         if exclusion["kind"] and fields.get("o") != exclusion["kind"]:
             continue
@@ -119,9 +123,9 @@ def code_coverage(points, rtl, exclusions, scope):
         path = os.path.normpath(fields["f"])
         if path not in rtl or fields["t"] not in ("line", "branch"):
             continue
-        if excluded(fields, exclusions, sources):
-            continue
         unit = unit_of(fields, scope)
+        if excluded(fields, unit, exclusions, sources):
+            continue
         for line in line_numbers(fields.get("S", fields["l"])):
             key = (unit, path, line)
             lines[key] = max(lines.get(key, 0), count)
@@ -138,6 +142,11 @@ def percent(hit, total):
 # -----------------------------------------------------------------------------
 # Cover points
 # -----------------------------------------------------------------------------
+def declared_points(cover_file):
+    text = "\n".join(read_text(cover_file))
+    return set(re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.MULTILINE))
+
+
 def cover_points(points, cover_file):
     hits = {}
     for fields, count in points:
@@ -152,6 +161,7 @@ def cover_points(points, cover_file):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", required=True)
     parser.add_argument("--merged", required=True)
     parser.add_argument("--runs", required=True)
     parser.add_argument("--rtl", required=True)
@@ -183,14 +193,18 @@ def main():
         rows.append((unit, *counts))
     rows.append(("total", *totals))
 
-    report = [f"{'Unit':<10} {'Lines':>11} {'Line %':>7} {'Branches':>11} {'Branch %':>8}"]
+    report = [f"Coverage of the {options.block}", ""]
+    report.append(f"{'Unit':<10} {'Lines':>11} {'Line %':>7} {'Branches':>11} {'Branch %':>8}")
     for unit, line_hit, line_total, branch_hit, branch_total in rows:
         report.append(f"{unit:<10} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):>7.1f}"
                       f" {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):>8.1f}")
     report.append("")
-    report.append(f"{'Excluded in':<24} {'Points':>6}  Reason")
-    for exclusion in exclusions:
-        report.append(f"{exclusion['file']:<24} {exclusion['points']:>6}  {exclusion['reason']}")
+    places = [f"{exclusion['unit']}:{exclusion['file']}" if exclusion["unit"] else exclusion["file"]
+              for exclusion in exclusions]
+    width = max([24] + [len(place) for place in places])
+    report.append(f"{'Excluded in':<{width}} {'Points':>6}  Reason")
+    for place, exclusion in zip(places, exclusions):
+        report.append(f"{place:<{width}} {exclusion['points']:>6}  {exclusion['reason']}")
 
     # Uncovered code, for new tests
     sources = {}
@@ -221,6 +235,7 @@ def main():
     for name in sorted(cover):
         report.append(f"{name:<40} {cover[name]:>9}  {' '.join(hit_by[name]) or '-'}")
     missed = sorted(name for name, hits in cover.items() if not hits)
+    absent = sorted(declared_points(cover_file) - set(cover))
 
     # Other checkers' cover properties are listed but do not gate
     others = sorted({f"{fields.get('h', '?')}" for fields, count in points
@@ -245,9 +260,17 @@ def main():
         errors.append(f"branch coverage {percent(totals[2], totals[3]):.1f}% is below {options.minimum:g}%")
     if missed:
         errors.append(f"cover points never hit: {' '.join(missed)}")
+    if absent:
+        errors.append(f"cover points missing from the database: {' '.join(absent)}")
+    figures = (f"{options.block}: lines {percent(totals[0], totals[1]):.1f}%, branches "
+               f"{percent(totals[2], totals[3]):.1f}%, {len(cover) - len(missed)} of {len(cover) + len(absent)} "
+               f"cover points")
+    with open(os.path.join(options.out, "verdict.txt"), "w") as handle:
+        handle.write(f"{figures}, {'FAILED' if errors else 'passed'}\n")
     if errors:
-        fail("; ".join(errors))
-    print(f"coverage: passed, {len(uncovered)} uncovered lines and branches in {options.out}/uncovered.txt")
+        fail(f"{options.block}: " + "; ".join(errors))
+    print(f"coverage: {options.block} passed, {len(uncovered)} uncovered lines and branches in "
+          f"{options.out}/uncovered.txt")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,210 @@
+// =============================================================================
+// oc_demod_cover.sv : test plan cover points of the demodulator
+// =============================================================================
+
+module oc_demod_cover
+  import oc_demod_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic [TuserW-1:0] s_sample_tuser,
+    input logic              s_sample_tvalid,
+    input logic              s_sample_tready,
+    input logic [      63:0] s_list_tdata,
+    input logic              s_list_tlast,
+    input logic              s_list_tvalid,
+    input logic              s_list_tready,
+    input logic [      63:0] m_burst_tdata,
+    input logic              m_burst_tlast,
+    input logic              m_burst_tvalid,
+    input logic              m_burst_tready,
+
+    // Input superframe
+    input logic              cur_valid,
+    input logic [SfTagW-1:0] cur_sf,
+
+    // Registers
+    input logic                write_fire,
+    input logic                write_ok,
+    input logic                write_refused,
+    input logic [AxiAddrW-1:0] write_addr,
+    input logic [ WindowW-1:0] window,
+
+    // Windows, rings and the region queue
+    input logic                window_start,
+    input logic [Carriers-1:0] window_active,
+    input logic                answer_keep,
+    input logic [CarrierW-1:0] answer_carrier,
+    input logic [Carriers-1:0] region_busy,
+    input logic [  CountW-1:0] region_base   [Carriers],
+    input logic [  CountW-1:0] ring_stored   [Carriers],
+    input logic [  CountW-1:0] ring_tail     [Carriers],
+    input logic [         7:0] region_lists,
+
+    // Demapper input
+    input logic                   symbol_valid,
+    input beat_kind_e             symbol_kind,
+    input logic [ModulationW-1:0] modulation,
+
+    // Output events
+    input logic [Counters-1:0] out_count
+);
+
+  localparam logic [AxiAddrW-1:0] RegWindow = 12'h010;
+  localparam logic [SfTagW-1:0] HoldAhead = SfTagW'(ListSuperframes);
+
+  // Four occupancy classes of 32 beats, the top one above 96 beats
+  localparam logic [CountW-1:0] RingTopClass = CountW'(3 * RingDepth / 4);
+
+  // ---------------------------------------------------------------------------
+  // Trailers
+  // ---------------------------------------------------------------------------
+  logic                 trailer_take;
+  logic [StatusW-1:0]   trailer_status;
+
+  assign trailer_take   = m_burst_tvalid && m_burst_tready && m_burst_tlast &&
+      (m_burst_tdata[63:62] == KindTrailer);
+  assign trailer_status = m_burst_tdata[61:59];
+
+  // ---------------------------------------------------------------------------
+  // List headers
+  // ---------------------------------------------------------------------------
+  logic              list_first;
+  logic [SfTagW-1:0] list_ahead;
+  logic              list_held_far;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_first <= 1'b1;
+    end else if (s_list_tvalid && s_list_tready) begin
+      list_first <= s_list_tlast;
+    end
+  end
+
+  assign list_ahead    = s_list_tdata[32+:SfTagW] - cur_sf;
+  assign list_held_far = s_list_tvalid && !s_list_tready && list_first &&
+      (s_list_tdata[63:60] == 4'd1) && cur_valid && !list_ahead[SfTagW-1] &&
+      (list_ahead >= HoldAhead);
+
+  // ---------------------------------------------------------------------------
+  // Ring occupancy
+  // ---------------------------------------------------------------------------
+  // From the oldest beat still needed, by the pipeline or a queued region, to
+  // the newest stored
+  logic [Carriers-1:0] ring_top;
+  logic                tail_unread;
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      logic [CountW-1:0] behind_tail;
+      logic [CountW-1:0] behind_region;
+      behind_tail   = ring_stored[c] - ring_tail[c];
+      behind_region = ring_stored[c] - region_base[c];
+      ring_top[c]   = (behind_tail > RingTopClass) ||
+          (region_busy[c] && (behind_region > RingTopClass));
+    end
+  end
+
+  // A burst kept while the pipeline has not read the last window's beats
+  assign tail_unread = answer_keep && (ring_tail[answer_carrier] != region_base[answer_carrier]);
+
+  // ---------------------------------------------------------------------------
+  // Sample superframes
+  // ---------------------------------------------------------------------------
+  logic sf_wrap;
+
+  assign sf_wrap = s_sample_tvalid && s_sample_tready && cur_valid && (cur_sf == 8'hFF) &&
+      (s_sample_tuser[CarrierW+:SfTagW] == 8'h00);
+
+  // ---------------------------------------------------------------------------
+  // Trailer status codes
+  // ---------------------------------------------------------------------------
+  // Every value gets its own named property because a generate loop of cover
+  // properties collapses into one point in the coverage database.
+  c_trailer_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) trailer_take && trailer_status == StatusOk);
+
+  c_trailer_missed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trailer_take && trailer_status == StatusMissed);
+
+  c_trailer_late :
+  cover property (@(posedge clk) disable iff (!rst_n) trailer_take && trailer_status == StatusLate);
+
+  c_trailer_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) trailer_take && trailer_status == StatusGap);
+
+  c_trailer_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trailer_take && trailer_status == StatusOverrun);
+
+  c_trailer_no_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trailer_take && trailer_status == StatusNoEpoch);
+
+  // ---------------------------------------------------------------------------
+  // Modulations
+  // ---------------------------------------------------------------------------
+  c_demap_qpsk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && symbol_kind == KindLlr && modulation == ModQpsk);
+
+  c_demap_8psk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && symbol_kind == KindLlr && modulation == Mod8psk);
+
+  c_demap_16apsk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && symbol_kind == KindLlr && modulation == Mod16apsk);
+
+  c_demap_spare :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      symbol_valid && symbol_kind == KindLlr && modulation == ModSpare);
+
+  // ---------------------------------------------------------------------------
+  // Windows
+  // ---------------------------------------------------------------------------
+  c_window_w0 :
+  cover property (@(posedge clk) disable iff (!rst_n) window_start && window == '0);
+
+  c_window_w8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window_start && window == WindowW'(WindowMax));
+
+  c_window_write_in_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_ok && write_addr == RegWindow && window_active != '0);
+
+  c_tail_unread_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n) tail_unread);
+
+  c_ring_top_class :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_top != '0);
+
+  c_region_two_classes :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(region_lists) >= 2);
+
+  c_sf_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) sf_wrap);
+
+  // ---------------------------------------------------------------------------
+  // Holds, refusals and drops
+  // ---------------------------------------------------------------------------
+  c_list_held_far :
+  cover property (@(posedge clk) disable iff (!rst_n) list_held_far);
+
+  c_bank_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) write_fire && write_refused);
+
+  c_burst_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) out_count[CountBurstsDropped]);
+
+  c_llr_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) out_count[CountLlrDropped]);
+
+  c_report_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) out_count[CountReportsDropped]);
+
+endmodule

@@ -41,6 +41,22 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_channel t = new(env);
       test = t;
     end
+    "fast_input": begin
+      oc_demod_test_fast_input t = new(env);
+      test = t;
+    end
+    "register_words": begin
+      oc_demod_test_register_words t = new(env);
+      test = t;
+    end
+    "zero_samples": begin
+      oc_demod_test_zero_samples t = new(env);
+      test = t;
+    end
+    "uw_mismatch": begin
+      oc_demod_test_uw_mismatch t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -44,9 +44,9 @@ module oc_demod_cover
     input logic [         7:0] region_lists,
 
     // Demapper input
-    input logic                   symbol_valid,
-    input beat_kind_e             symbol_kind,
-    input logic [ModulationW-1:0] modulation,
+    input logic                         symbol_valid,
+    input beat_kind_e                   symbol_kind,
+    input logic       [ModulationW-1:0] modulation,
 
     // Output events
     input logic [Counters-1:0] out_count
@@ -61,8 +61,8 @@ module oc_demod_cover
   // ---------------------------------------------------------------------------
   // Trailers
   // ---------------------------------------------------------------------------
-  logic                 trailer_take;
-  logic [StatusW-1:0]   trailer_status;
+  logic               trailer_take;
+  logic [StatusW-1:0] trailer_status;
 
   assign trailer_take   = m_burst_tvalid && m_burst_tready && m_burst_tlast &&
       (m_burst_tdata[63:62] == KindTrailer);
@@ -83,7 +83,7 @@ module oc_demod_cover
     end
   end
 
-  assign list_ahead    = s_list_tdata[32+:SfTagW] - cur_sf;
+  assign list_ahead = s_list_tdata[32+:SfTagW] - cur_sf;
   assign list_held_far = s_list_tvalid && !s_list_tready && list_first &&
       (s_list_tdata[63:60] == 4'd1) && cur_valid && !list_ahead[SfTagW-1] &&
       (list_ahead >= HoldAhead);
@@ -100,7 +100,7 @@ module oc_demod_cover
     for (int c = 0; c < Carriers; c++) begin
       logic [CountW-1:0] behind_tail;
       logic [CountW-1:0] behind_region;
-      behind_tail   = ring_stored[c] - ring_tail[c];
+      behind_tail = ring_stored[c] - ring_tail[c];
       behind_region = ring_stored[c] - region_base[c];
       ring_top[c]   = (behind_tail > RingTopClass) ||
           (region_busy[c] && (behind_region > RingTopClass));

@@ -147,6 +147,20 @@ task automatic run_test(oc_demod_env env);
     end
     "overrun": begin
       oc_demod_test_overrun t = new(env);
+    "fast_input": begin
+      oc_demod_test_fast_input t = new(env);
+      test = t;
+    end
+    "register_words": begin
+      oc_demod_test_register_words t = new(env);
+      test = t;
+    end
+    "zero_samples": begin
+      oc_demod_test_zero_samples t = new(env);
+      test = t;
+    end
+    "uw_mismatch": begin
+      oc_demod_test_uw_mismatch t = new(env);
       test = t;
     end
     default: begin

@@ -1,24 +1,29 @@
 #!/usr/bin/env bash
 # =============================================================================
-# draw.sh : draw mutant lines and faults into table.tsv
+# draw.sh : draw mutant lines and faults into a table
 # =============================================================================
-# Draws the share of the units named on the command line. A unit is drawn
-# once; later draws append rows and never rewrite existing ones.
+# Usage: draw.sh TABLE UNIT...
+#
+# Draws the share of the units named on the command line into TABLE, from the
+# share list shares.txt beside it. A unit is drawn once; later draws append
+# rows and never rewrite existing ones.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/table.tsv
+[ $# -ge 2 ] || {
+  echo "usage: $0 TABLE UNIT..." >&2
+  exit 2
+}
+table=$1
+shift
+share_list=$(dirname "$table")/shares.txt
 seed_text=oystercatcher
 wanted=" $* "
 
-# unit share  control share
-shares="cmd 5 3
-term 4 2
-mcs 4 2
-alloc 5 3
-place 5 2
-seq 3 2
-out 4 1"
+[ -f "$share_list" ] || {
+  echo "draw: no share list $share_list" >&2
+  exit 1
+}
 
 # Fault operators, tried in this order on a drawn line
 operators=(
@@ -36,20 +41,16 @@ operators=(
   'if (@if (!'
 )
 
-# Test of a unit: file list, top, seed, plusargs
-unit_test() {
-  grep -E "^oc_$1\s" dv/tests/unit.txt | head -n 1 | awk '{ print $2 ":" $3 ":" $4 ":" }'
-}
-
 random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed_text" -nosalt </dev/zero 2>/dev/null
 }
 
+# Lines of the unit's files that hold an operator, with the first one found.
+# The files are the patterns of the share list, sorted by ls.
 candidates() {
-  local unit=$1
   local files
-  files=$(ls rtl/oc_"$unit".sv rtl/oc_"$unit"_*.sv 2>/dev/null || true)
-  [ "$unit" = cmd ] && files="$files rtl/oc_recip_div.sv"
+  # shellcheck disable=SC2086
+  files=$(ls $1 2>/dev/null || true)
   for file in $files; do
     grep -n -v -E '^\s*(//|$)|^\s*(input|output|logic|localparam|parameter|typedef|import|module|endmodule)\b' "$file" |
       while IFS= read -r hit; do
@@ -74,13 +75,15 @@ is_control() {
 [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
 next=$(($(wc -l <"$table")))
 
-while read -r unit share control; do
+# Share list: unit, share, control share, test, then the file patterns
+while read -r unit share control test patterns; do
+  case "$unit" in "" | \#*) continue ;; esac
   [[ "$wanted" == *" $unit "* ]] || continue
   if cut -f2 "$table" | grep -qx "$unit"; then
     echo "draw: $unit already drawn" >&2
     exit 1
   fi
-  pool=$(candidates "$unit" | shuf --random-source=<(random_source))
+  pool=$(candidates "$patterns" | shuf --random-source=<(random_source))
   taken_control=0
   taken_data=0
   while IFS=$'\t' read -r file number operator; do
@@ -98,8 +101,8 @@ while read -r unit share control; do
     new_text=${old_text/"${operator%%@*}"/"${operator#*@}"}
     [ "$new_text" != "$old_text" ] || continue
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$kind" "$file" "$number" \
-      "$old_text" "$new_text" "$(unit_test "$unit")" >>"$table"
+      "$old_text" "$new_text" "$test" >>"$table"
     next=$((next + 1))
     [ $((taken_control + taken_data)) -lt "$share" ] || break
   done <<<"$pool"
-done <<<"$shares"
+done <"$share_list"

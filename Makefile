@@ -386,12 +386,17 @@ gls-reset: $(GLS_RESET_NETLIST)
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-# Runs the table rows of the units listed in dv/mutants/units.txt, each on a
-# copy of the sources, against the test named in its row.
+# Runs the table rows of the units listed in each block's units.txt, each on
+# a copy of the sources, against the test named in its row. Both blocks share
+# one pool of JOBS runs.
+MUTANT_FOLDERS := dv/mutants dv/demod/mutants
+
 mutants:
+	@start=$$(date +%s); \
 	JOBS=$(JOBS) MUTANT_ELAB='$(call sim_elab,{list},{top})' \
 	MUTANT_SIM='$(call sim_run,{list},{top},{seed},{args})' \
-	  dv/mutants/run.sh
+	  dv/mutants/run.sh $(MUTANT_FOLDERS); status=$$?; \
+	echo "mutants took $$(( $$(date +%s) - start )) s"; exit $$status
 
 # -----------------------------------------------------------------------------
 # Layout

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# =============================================================================
+# equiv.sh : prove a mutant equivalent to the design with eqy
+# =============================================================================
+# Usage: equiv.sh FOLDER ID
+#
+# Proves the module that holds the mutated line, with its default parameters,
+# against the same module with the mutant applied. Only a proof passes; a
+# difference, an undecided partition or a tool failure exits non-zero.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+[ $# -eq 2 ] || {
+  echo "usage: $0 FOLDER ID" >&2
+  exit 2
+}
+folder=${1%/}
+id=$2
+work=build/${folder#dv/}/equiv/$id
+
+row=$(grep -P "^$id\t" "$folder/table.tsv") || {
+  echo "equiv: no row $id in $folder/table.tsv" >&2
+  exit 1
+}
+IFS=$'\t' read -r _ _ _ file line old new _ <<<"$row"
+
+actual=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+[ "$actual" = "$old" ] || {
+  echo "equiv: $file:$line no longer holds the drawn text" >&2
+  exit 1
+}
+module=$(sed -n -E 's/^module ([A-Za-z0-9_]+).*/\1/p' "$file" | head -n 1)
+
+# File list of the design that holds the file
+list=""
+for candidate in rtl/oc_top.f rtl/demod/oc_demod_top.f; do
+  if sed 's/#.*//' "$candidate" | grep -qx "$file"; then
+    list=$candidate
+  fi
+done
+[ -n "$list" ] || {
+  echo "equiv: $file is in no design file list" >&2
+  exit 1
+}
+
+# Gold and gate lists, the gate with a mutated copy of the file
+rm -rf "$work"
+mkdir -p "$work/gate"
+awk -v number="$line" -v text="$new" \
+  'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
+  "$file" >"$work/gate/$(basename "$file")"
+sed 's/#.*//' "$list" | grep -v '^\s*$' | sed "s|^|$PWD/|" >"$work/gold.f"
+sed "s|^$PWD/$file\$|$PWD/$work/gate/$(basename "$file")|" "$work/gold.f" >"$work/gate.f"
+if cmp -s "$work/gold.f" "$work/gate.f"; then
+  echo "equiv: the gate list does not hold the mutated copy" >&2
+  exit 1
+fi
+
+cat >"$work/mutant.eqy" <<EOF
+[gold]
+read_slang -f gold.f --top $module
+prep -top $module
+memory_map
+
+[gate]
+read_slang -f gate.f --top $module
+prep -top $module
+memory_map
+
+[strategy sat]
+use sat
+depth 10
+EOF
+
+if (cd "$work" && eqy -f mutant.eqy) >"$work/eqy.log" 2>&1; then
+  echo "equiv: $id ($module) proved equivalent ($work/eqy.log)"
+else
+  tail -n 20 "$work/eqy.log"
+  echo "equiv: $id ($module) not proved ($work/eqy.log)"
+  exit 1
+fi

@@ -398,6 +398,35 @@ module oc_demod_plan_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Refused header with several beats
+  // ---------------------------------------------------------------------------
+  task automatic drop_case();
+    int     lists_before;
+    int     errors_before;
+    bit     drop_hit;
+    burst_t drop_burst;
+    lists_before  = lists;
+    errors_before = list_errors;
+    send(header(70, 0, 6, 3), 0, 1'b0);
+    send(record(700, 0, 1), 0, 1'b0);
+    send(record(701, 1, 1), 0, 1'b0);
+    send(record(702, 2, 1), 0, 1'b1);
+    idle();
+    wait_cycles(10);
+    check(lists == lists_before && list_errors == errors_before + 1,
+          $sformatf("class 6 header and its three records: %0d lists, %0d list errors, want 0 and 1",
+                    lists - lists_before, list_errors - errors_before));
+
+    send_list(70, 0, 5, 0, 1, '{710}, '{32}, '{2});
+    wait_cycles(20);
+    check(lists == lists_before + 1 && list_errors == errors_before + 1,
+          "list after the dropped beats taken without error");
+    do_lookup(70, 0, 1, drop_hit, drop_burst);
+    check(drop_hit && drop_burst == burst_of(710, 70, 32, 2, 0, 5, 0, StatusOk),
+          "lookup of slot 1 hits tid 710");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   localparam int Sf5 = 24'h00_0105;
@@ -589,6 +618,15 @@ module oc_demod_plan_tb;
     reset_dut();
     side_q.delete();
     full_bank_case();
+
+    // -------------------------------------------------------------------------
+    // Every beat up to TLAST goes with a refused header
+    // -------------------------------------------------------------------------
+    // The class-6 header of carrier 0 is followed by three records, so the
+    // drop spans several beats. It counts once, and the next list of the
+    // same carrier is taken as a list (6.2).
+    reset_dut();
+    drop_case();
 
     wait_cycles(20);
     if (failures == 0) begin

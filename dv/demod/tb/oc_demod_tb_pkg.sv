@@ -20,5 +20,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_test_base.svh"
   `include "oc_demod_tests.svh"
   `include "oc_demod_tests_channel.svh"
+  `include "oc_demod_tests_side.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -5,8 +5,9 @@
 # Usage: equiv.sh FOLDER ID
 #
 # Proves the module that holds the mutated line, with its default parameters,
-# against the same module with the mutant applied. Only a proof passes; a
-# difference, an undecided partition or a tool failure exits non-zero.
+# against the same module with the mutant applied, by SAT to depth 10 with
+# memories mapped to flops. Only a proof passes; a difference, an undecided
+# partition or a tool failure exits non-zero.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -58,12 +59,12 @@ fi
 
 cat >"$work/mutant.eqy" <<EOF
 [gold]
-read_slang -f gold.f --top $module
+read_slang -f gold.f --top $module --allow-toplevel-iface-ports
 prep -top $module
 memory_map
 
 [gate]
-read_slang -f gate.f --top $module
+read_slang -f gate.f --top $module --allow-toplevel-iface-ports
 prep -top $module
 memory_map
 

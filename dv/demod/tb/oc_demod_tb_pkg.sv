@@ -24,5 +24,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_channel.svh"
   `include "oc_demod_tests_review.svh"
   `include "oc_demod_tests_directed.svh"
+  `include "oc_demod_tests_side.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -161,6 +161,8 @@ task automatic run_test(oc_demod_env env);
     end
     "uw_mismatch": begin
       oc_demod_test_uw_mismatch t = new(env);
+    "epoch_unserved": begin
+      oc_demod_test_epoch_unserved t = new(env);
       test = t;
     end
     default: begin

@@ -147,6 +147,8 @@ task automatic run_test(oc_demod_env env);
     end
     "overrun": begin
       oc_demod_test_overrun t = new(env);
+      test = t;
+    end
     "fast_input": begin
       oc_demod_test_fast_input t = new(env);
       test = t;
@@ -161,6 +163,8 @@ task automatic run_test(oc_demod_env env);
     end
     "uw_mismatch": begin
       oc_demod_test_uw_mismatch t = new(env);
+      test = t;
+    end
     "epoch_unserved": begin
       oc_demod_test_epoch_unserved t = new(env);
       test = t;

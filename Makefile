@@ -188,40 +188,52 @@ synth:
 	@cat $(SYNTH_BUILD)/summary.txt
 	@$(call synth_check,$(SYNTH_BUILD),oc_top)
 
+# Each unit is also synthesized alone, as the layout and the equivalence check
+# take it. A unit alone has nothing outside it, so no constant or logic crosses
+# its ports, and the inner stages that it writes are small enough to guide the
+# check of that unit. Those of a synthesis of the whole top are too large for
+# the check of one unit, which then has no hints.
+UNIT_SYNTH := build/pnr/synth
+
+unit_netlist = $(UNIT_SYNTH)/$(1)/$(1).v
+unit_stages  = $(UNIT_SYNTH)/$(1)/stages
+
+define unit_synth
+$(call unit_netlist,$(1)): $(RTL) $(RTL_LIST) $(SYNTH_SDC)
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $$(@D); mkdir -p $$(@D)
+	@start=$$$$(date +%s); \
+	$$(call synth_run,$(1),$(RTL_LIST),$(SYNTH_SDC),$$(@D),$(SYNTH_LIBS),\
+	  $(SYNTH_LEFS),,$(SYNTH_DEFINES),,rst_n,$(call unit_stages,$(1))); \
+	echo "$(1): synthesis took $$$$(( $$$$(date +%s) - start )) s"; \
+	grep -E '^(Cells|Registers|Worst slack, layout)' $$(@D)/summary.txt | sed 's/^/  /'
+	@($$(call synth_check,$$(@D),$(1))) || { rm -f $$@; exit 1; }
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth,$(unit))))
+
 # -----------------------------------------------------------------------------
 # Equivalence
 # -----------------------------------------------------------------------------
 # Each unit's netlist is proved against its RTL, with the macros compared at
-# their pins. LEC_FROM picks the netlists: pnr takes the routed ones of make
-# pnr, synth synthesizes each unit alone with the inner stages that guide the
-# proof. LEC_NETLIST_<unit> and LEC_HINTS_<unit> override one unit.
+# their pins and the inner stages of the unit's own synthesis as hints.
+# LEC_FROM picks the netlists: pnr takes the routed ones of make pnr, synth
+# those of the unit synthesis that the layout starts from. LEC_NETLIST_<unit>
+# and LEC_HINTS_<unit> override one unit.
 LEC_BUILD := build/lec
 LEC_UNITS := $(SYNTH_UNITS)
 LEC_FROM  ?= pnr
 
 lec_pnr_netlist   = build/pnr/$(1)/results/asap7/$(1)/base/6_final.v
-lec_pnr_hints     = $(LAYOUT_SYNTH)/stages
-lec_synth_netlist = $(LEC_BUILD)/$(1)/synth/$(1).v
-lec_synth_hints   = $(LEC_BUILD)/$(1)/synth/stages
+lec_pnr_hints     = $(call unit_stages,$(1))
+lec_synth_netlist = $(call unit_netlist,$(1))
+lec_synth_hints   = $(call unit_stages,$(1))
 
 $(foreach unit,$(LEC_UNITS),$(eval LEC_NETLIST_$(unit) ?= $$(call lec_$$(LEC_FROM)_netlist,$(unit))))
 $(foreach unit,$(LEC_UNITS),$(eval LEC_HINTS_$(unit) ?= $$(call lec_$$(LEC_FROM)_hints,$(unit))))
 
-define lec_synth_unit
-$(call lec_synth_netlist,$(1)): $(RTL) $(RTL_LIST) $(SYNTH_SDC)
-	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@rm -rf $$(@D); mkdir -p $$(@D)
-	@start=$$$$(date +%s); \
-	$$(call synth_run,$(1),$(RTL_LIST),$(SYNTH_SDC),$$(@D),$(SYNTH_LIBS),\
-	  $(SYNTH_LEFS),,$(SYNTH_DEFINES),,rst_n,$(call lec_synth_hints,$(1))); \
-	echo "$(1): synthesis took $$$$(( $$$$(date +%s) - start )) s"
-	@($$(call synth_check,$$(@D),$(1))) || { rm -f $$@; exit 1; }
-endef
-$(foreach unit,$(LEC_UNITS),$(eval $(call lec_synth_unit,$(unit))))
-
 .PHONY: lec lec-synth
 
-lec-synth: $(foreach unit,$(LEC_UNITS),$(call lec_synth_netlist,$(unit)))
+lec-synth: $(foreach unit,$(LEC_UNITS),$(call unit_netlist,$(unit)))
 
 lec: $(if $(filter synth,$(LEC_FROM)),lec-synth)
 	@[ -n "$(FLOW_HOME)" ] || { echo "lec: FLOW_HOME is not set"; exit 1; }
@@ -323,17 +335,14 @@ mutants:
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# Each unit is laid out at full size with the same settings and constraints.
-# The netlist comes from a synthesis of the top in which the units keep the
-# ports of their text, so that no constant or logic crosses them. The routed
-# netlist of unit U is build/pnr/U/results/asap7/U/base/6_final.v.
+# Each unit is laid out at full size with the same settings and constraints,
+# from the netlist of its own synthesis. The routed netlist of unit U is
+# build/pnr/U/results/asap7/U/base/6_final.v.
 LAYOUT_BUILD := build/pnr
-LAYOUT_SYNTH := $(LAYOUT_BUILD)/synth
 LAYOUT_CONFIG := syn/config.mk
 # Largest first, so that runs in parallel end close together
 LAYOUT_UNITS := oc_place oc_out oc_alloc oc_mcs oc_cmd oc_term oc_seq
 LAYOUT_JOBS ?= 1
-LAYOUT_NETLIST := $(LAYOUT_SYNTH)/oc_top.v
 LAYOUT_CHECK := python3 syn/layout_check.py $(LAYOUT_BUILD)
 
 .PHONY: pnr pnr-synth pnr-units $(LAYOUT_UNITS:%=pnr-%)
@@ -342,27 +351,16 @@ pnr: pnr-synth
 	@$(MAKE) --no-print-directory -k -j $(LAYOUT_JOBS) pnr-units; \
 	echo "layout summary"; $(LAYOUT_CHECK) $(LAYOUT_UNITS)
 
-pnr-synth:
-	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(LAYOUT_SYNTH)
-	@start=$$(date +%s); \
-	$(call synth_run,oc_top,$(RTL_LIST),$(SYNTH_SDC),$(LAYOUT_SYNTH),$(SYNTH_LIBS),\
-	  $(SYNTH_LEFS),$(SYNTH_UNITS),$(SYNTH_DEFINES),$(SYNTH_PARAMS),rst_n,$(LAYOUT_SYNTH)/stages,1); \
-	echo "synthesis took $$(( $$(date +%s) - start )) s"
-	@cat $(LAYOUT_SYNTH)/summary.txt
-	@$(call synth_check,$(LAYOUT_SYNTH),oc_top)
+pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(call unit_netlist,$(unit)))
 
 pnr-units: $(LAYOUT_UNITS:%=pnr-%)
 
-# The unit's module is cut out of the synthesized top, and the macros that it
-# holds are read from its instances.
+# The macros that a unit holds are read from the instances of its netlist.
 $(LAYOUT_UNITS:%=pnr-%): pnr-%:
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@[ -s $(LAYOUT_NETLIST) ] || { echo "pnr: no netlist $(LAYOUT_NETLIST), run make pnr-synth"; exit 1; }
-	@dir=$(LAYOUT_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir; \
-	awk -v unit=$* '$$1 == "module" && index($$2, unit "(") == 1 { keep = 1 } \
-	  keep { print } keep && $$1 == "endmodule" { exit }' $(LAYOUT_NETLIST) > $$dir/$*.v; \
-	grep -q endmodule $$dir/$*.v || { echo "pnr: no module $* in $(LAYOUT_NETLIST)"; exit 1; }; \
+	@netlist=$(call unit_netlist,$*); \
+	[ -s $$netlist ] || { echo "pnr: no netlist $$netlist, run make pnr-synth"; exit 1; }; \
+	dir=$(LAYOUT_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir; cp $$netlist $$dir/$*.v; \
 	macros=$$(awk '$$1 ~ /^fake(ram|regfile)[0-9a-z_]+$$/ { print $$1 }' $$dir/$*.v | sort -u | paste -s -d ' '); \
 	echo "$* layout started, macros: $${macros:-none}"; \
 	start=$$(date +%s); status=0; \

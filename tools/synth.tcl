@@ -7,14 +7,12 @@
 # -----------------------------------------------------------------------------
 # Pairs of key and value. The keys lib, lef, keep, define, param and reset may
 # repeat, and Liberty files are read in the order given. The key stages names a
-# folder for the inner stages that guide the equivalence checker. With ports 1
-# the kept units keep the ports of their text, and no constant or logic
-# crosses them.
+# folder for the inner stages that guide the equivalence checker.
 set options [dict create lib {} lef {} keep {} define {} param {} reset {} \
-    threads 1 stages {} ports 0]
+    threads 1 stages {}]
 foreach {key value} $argv {
   switch -- $key {
-    top - list - sdc - out - threads - stages - ports {
+    top - list - sdc - out - threads - stages {
       dict set options $key $value
     }
     lib - lef - keep - define - param - reset {
@@ -71,11 +69,7 @@ if {[llength [dict get $options reset]] > 0} {
   set_reset_inputs [dict get $options reset]
 }
 if {[llength [dict get $options keep]] > 0} {
-  if {[dict get $options ports]} {
-    set_keep_hierarchy -ports [dict get $options keep]
-  } else {
-    set_keep_hierarchy [dict get $options keep]
-  }
+  set_keep_hierarchy [dict get $options keep]
 }
 
 set read_options [list -top $top]

@@ -35,14 +35,14 @@ SYNTH_THREADS ?= $(shell nproc)
 # Synthesize one top with its units kept as modules. Arguments: top, file list,
 # constraints, output folder, Liberty files, LEF files, kept units, defines,
 # parameters, reset inputs and, optionally, a folder for the inner stages that
-# guide the equivalence check and 1 to keep the units' ports as written. The
-# netlist is <folder>/<top>.v, with reports and summary.txt beside it.
+# guide the equivalence check. The netlist is <folder>/<top>.v, with reports
+# and summary.txt beside it.
 synth_run = gatesyn tools/synth.tcl top $(1) list $(2) sdc $(3) out $(4) \
             threads $(SYNTH_THREADS) $(if $(11),stages $(11)) \
             $(foreach file,$(5),lib $(file)) $(foreach file,$(6),lef $(file)) \
             $(foreach name,$(7),keep $(name)) $(foreach name,$(8),define $(name)) \
             $(foreach name,$(9),param $(name)) $(foreach name,$(10),reset $(name)) \
-            $(if $(12),ports $(12)) > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
+            > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
 
 # Refuse a run whose netlist is empty or holds a latch, or in which the clock
 # was out of reach (FLOW-042). Such a run is built for a slower clock than the

@@ -30,7 +30,6 @@ module oc_demod_uw_back
   localparam logic signed [Db16W-1:0] MetricFloor = -Db16W'(2048);
 
   typedef logic [ScaledW-1:0] scaled_t;
-  typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [CrossW-1:0] cross_t;
 
   typedef struct packed {
@@ -193,23 +192,100 @@ module oc_demod_uw_back
   // ---------------------------------------------------------------------------
   // Frequency products
   // ---------------------------------------------------------------------------
-  // Segment pairs (1, 0), (2, 1) and (3, 2) share four multipliers over three
-  // cycles while the search result is held.
-  logic     [6:0] step;
-  logic           sum_done;
-  logic           phase_step;
-  corr_t          later;
-  corr_t          earlier;
-  corr_t          later_q;
-  corr_t          earlier_q;
-  product_t       re_re;
-  product_t       im_im;
-  product_t       im_re;
-  product_t       re_im;
-  cross_t         cross_re;
-  cross_t         cross_im;
-  cross_t         sum_re;
-  cross_t         sum_im;
+  // Segment pairs (1, 0), (2, 1) and (3, 2) pass the products over three
+  // cycles while the search result is held. Each correlation is split into a
+  // signed high and an unsigned low half of HalfCorrW bits, so that every
+  // product is 9 by 9 bits. The quarter products are summed by weight (high
+  // by high, the middle terms, low by low), and the weights are joined over
+  // two cycles at the end, because a multiply or add over the whole width
+  // does not fit the cycle.
+  localparam int unsigned HalfCorrW = CorrW / 2;
+  localparam int unsigned QuarterW = 2 * HalfCorrW + 2;
+  localparam int unsigned WeightW = QuarterW + 4;
+  localparam int unsigned JoinW = WeightW + 1;
+
+  typedef logic signed [QuarterW-1:0] quarter_t;
+  typedef logic signed [WeightW-1:0] weight_t;
+
+  typedef struct packed {
+    quarter_t high;
+    quarter_t middle_high_low;
+    quarter_t middle_low_high;
+    quarter_t low;
+  } quarters_t;
+
+  typedef struct packed {
+    weight_t high;
+    weight_t middle;
+    weight_t low;
+  } weights_t;
+
+  function automatic quarters_t quarters(input logic signed [CorrW-1:0] a,
+                                         input logic signed [CorrW-1:0] b);
+    logic signed [HalfCorrW-1:0] a_high;
+    logic signed [HalfCorrW-1:0] b_high;
+    logic signed [  HalfCorrW:0] a_low;
+    logic signed [  HalfCorrW:0] b_low;
+    quarters_t                   result;
+    a_high                = a[CorrW-1:HalfCorrW];
+    b_high                = b[CorrW-1:HalfCorrW];
+    a_low                 = {1'b0, a[HalfCorrW-1:0]};
+    b_low                 = {1'b0, b[HalfCorrW-1:0]};
+    result.high           = a_high * b_high;
+    result.middle_high_low = a_high * b_low;
+    result.middle_low_high = a_low * b_high;
+    result.low            = a_low * b_low;
+    return result;
+  endfunction
+
+  // Weights of a sum or a difference of two products
+  function automatic weights_t weigh(input quarters_t first, input quarters_t second,
+                                     input logic subtract);
+    weights_t result;
+    if (subtract) begin
+      result.high  = WeightW'(first.high) - WeightW'(second.high);
+      result.middle = WeightW'(first.middle_high_low) + WeightW'(first.middle_low_high)
+                   - WeightW'(second.middle_high_low) - WeightW'(second.middle_low_high);
+      result.low   = WeightW'(first.low) - WeightW'(second.low);
+    end else begin
+      result.high  = WeightW'(first.high) + WeightW'(second.high);
+      result.middle = WeightW'(first.middle_high_low) + WeightW'(first.middle_low_high)
+                   + WeightW'(second.middle_high_low) + WeightW'(second.middle_low_high);
+      result.low   = WeightW'(first.low) + WeightW'(second.low);
+    end
+    return result;
+  endfunction
+
+  function automatic weights_t add_weights(input weights_t a, input weights_t b);
+    weights_t result;
+    result.high  = a.high + b.high;
+    result.middle = a.middle + b.middle;
+    result.low   = a.low + b.low;
+    return result;
+  endfunction
+
+  logic        [        7:0] step;
+  logic                      sum_done;
+  logic                      phase_step;
+  corr_t                     later;
+  corr_t                     earlier;
+  corr_t                     later_q;
+  corr_t                     earlier_q;
+  corr_t                     phase_corr;
+  quarters_t                 re_re;
+  quarters_t                 im_im;
+  quarters_t                 im_re;
+  quarters_t                 re_im;
+  weights_t                  weight_re;
+  weights_t                  weight_im;
+  logic signed [  JoinW-1:0] join_low_re;
+  logic signed [  JoinW-1:0] join_low_im;
+  weight_t                   join_high_re;
+  weight_t                   join_high_im;
+  logic [CrossW-CorrW-1:0]   top_re;
+  logic [CrossW-CorrW-1:0]   top_im;
+  cross_t                    sum_re;
+  cross_t                    sum_im;
 
   always_comb begin
     later   = in.best.corr[1];
@@ -223,34 +299,53 @@ module oc_demod_uw_back
     end
   end
 
+  // The last segment is kept for the phase, which enters the CORDIC in the
+  // cycle after the search result is gone
+  always_ff @(posedge clk) begin
+    if (step[ResultHold-2]) begin
+      phase_corr <= in.best.corr[3];
+    end
+  end
+
   always_ff @(posedge clk) begin
     later_q   <= later;
     earlier_q <= earlier;
-    re_re     <= ProductW'(later_q.re) * ProductW'(earlier_q.re);
-    im_im     <= ProductW'(later_q.im) * ProductW'(earlier_q.im);
-    im_re     <= ProductW'(later_q.im) * ProductW'(earlier_q.re);
-    re_im     <= ProductW'(later_q.re) * ProductW'(earlier_q.im);
-    cross_re  <= CrossW'(re_re) + CrossW'(im_im);
-    cross_im  <= CrossW'(im_re) - CrossW'(re_im);
-    if (step[2]) begin
-      sum_re <= cross_re;
-      sum_im <= cross_im;
-    end else if (step[3] || step[4]) begin
-      sum_re <= sum_re + cross_re;
-      sum_im <= sum_im + cross_im;
+    re_re     <= quarters(later_q.re, earlier_q.re);
+    im_im     <= quarters(later_q.im, earlier_q.im);
+    im_re     <= quarters(later_q.im, earlier_q.re);
+    re_im     <= quarters(later_q.re, earlier_q.im);
+    if (step[1]) begin
+      weight_re <= weigh(re_re, im_im, 1'b0);
+      weight_im <= weigh(im_re, re_im, 1'b1);
+    end else if (step[2] || step[3]) begin
+      weight_re <= add_weights(weight_re, weigh(re_re, im_im, 1'b0));
+      weight_im <= add_weights(weight_im, weigh(im_re, re_im, 1'b1));
+    end
+    if (step[4]) begin
+      join_low_re  <= JoinW'(weight_re.low) + JoinW'({weight_re.middle[HalfCorrW-1:0], {HalfCorrW{1'b0}}});
+      join_low_im  <= JoinW'(weight_im.low) + JoinW'({weight_im.middle[HalfCorrW-1:0], {HalfCorrW{1'b0}}});
+      join_high_re <= weight_re.high + (weight_re.middle >>> HalfCorrW);
+      join_high_im <= weight_im.high + (weight_im.middle >>> HalfCorrW);
+    end
+    if (step[5]) begin
+      sum_re <= {top_re, join_low_re[CorrW-1:0]};
+      sum_im <= {top_im, join_low_im[CorrW-1:0]};
     end
   end
+
+  assign top_re = (CrossW - CorrW)'(join_high_re + WeightW'(join_low_re >>> CorrW));
+  assign top_im = (CrossW - CorrW)'(join_high_im + WeightW'(join_low_im >>> CorrW));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step <= '0;
     end else begin
-      step <= {step[5:0], in_valid};
+      step <= {step[6:0], in_valid};
     end
   end
 
-  assign sum_done   = step[5];
-  assign phase_step = step[6];
+  assign sum_done   = step[6];
+  assign phase_step = step[7];
 
   // ---------------------------------------------------------------------------
   // Angles
@@ -266,8 +361,8 @@ module oc_demod_uw_back
   logic                           cordic_tag;
 
   assign cordic_in_valid = sum_done || phase_step;
-  assign cordic_x = phase_step ? CrossW'(in.best.corr[3].re) : sum_re;
-  assign cordic_y = phase_step ? CrossW'(in.best.corr[3].im) : sum_im;
+  assign cordic_x = phase_step ? CrossW'(phase_corr.re) : sum_re;
+  assign cordic_y = phase_step ? CrossW'(phase_corr.im) : sum_im;
 
   oc_demod_cordic #(
       .InW      (CrossW),

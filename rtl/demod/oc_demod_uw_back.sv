@@ -17,8 +17,6 @@ module oc_demod_uw_back
 
   localparam int unsigned ScaledW = MetricW + 4;
   localparam int unsigned HalfW = ScaledW / 2;
-  localparam int unsigned EnergyHalfW = EnergyW / 2;
-  localparam int unsigned TeHalfW = ThresholdW + EnergyHalfW;
   localparam int unsigned MagnitudeW = 19;
   localparam int unsigned CordicShiftW = 6;
   localparam int unsigned LengthW = 5;
@@ -43,33 +41,43 @@ module oc_demod_uw_back
   // ---------------------------------------------------------------------------
   // Detection
   // ---------------------------------------------------------------------------
-  // T E is split in halves of E so that each product stays within 10 x 15
-  // bits, and 16 M >= T E is decided over two stages.
-  logic                  detect_valid  [3];
-  logic    [TeHalfW-1:0] te_low;
-  logic    [TeHalfW-1:0] te_high;
-  scaled_t               te;
-  scaled_t               scaled_metric;
-  logic                  high_greater;
-  logic                  high_equal;
-  logic                  low_at_least;
-  logic                  detected;
+  // T E is built from thirds of E, so that each product stays within 10 x 10
+  // bits, and joined over two stages. 16 M >= T E is then decided over two
+  // more.
+  localparam int unsigned PartW = EnergyW / 3;
+  localparam int unsigned TePartW = ThresholdW + PartW;
+
+  logic                     detect_valid  [4];
+  logic    [ TePartW-1:0]   te_part       [3];
+  logic    [     HalfW:0]   te_low;
+  logic    [ScaledW-HalfW-1:0] te_high_part;
+  scaled_t                  te;
+  scaled_t                  scaled_metric;
+  logic                     high_greater;
+  logic                     high_equal;
+  logic                     low_at_least;
+  logic                     detected;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      te_low  <= TeHalfW'(in.threshold) * TeHalfW'(in.best.energy[EnergyHalfW-1:0]);
-      te_high <= TeHalfW'(in.threshold) * TeHalfW'(in.best.energy[EnergyW-1:EnergyHalfW]);
+      for (int part = 0; part < 3; part++) begin
+        te_part[part] <= TePartW'(in.threshold) * TePartW'(in.best.energy[part*PartW+:PartW]);
+      end
     end
     if (detect_valid[0]) begin
-      te            <= ScaledW'({te_high, EnergyHalfW'(0)}) + ScaledW'(te_low);
+      te_low        <= (HalfW + 1)'(te_part[0]) + (HalfW + 1)'({te_part[1][PartW-1:0], PartW'(0)});
+      te_high_part  <= (ScaledW - HalfW)'(te_part[2]) + (ScaledW - HalfW)'(te_part[1] >> PartW);
       scaled_metric <= {in.metric, 4'b0};
     end
     if (detect_valid[1]) begin
+      te <= {te_high_part + (ScaledW - HalfW)'(te_low[HalfW]), te_low[HalfW-1:0]};
+    end
+    if (detect_valid[2]) begin
       high_greater <= scaled_metric[ScaledW-1:HalfW] > te[ScaledW-1:HalfW];
       high_equal   <= scaled_metric[ScaledW-1:HalfW] == te[ScaledW-1:HalfW];
       low_at_least <= scaled_metric[HalfW-1:0] >= te[HalfW-1:0];
     end
-    if (detect_valid[2]) begin
+    if (detect_valid[3]) begin
       detected <= high_greater || (high_equal && low_at_least);
     end
   end
@@ -493,13 +501,12 @@ module oc_demod_uw_back
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      detect_valid[0] <= 1'b0;
-      detect_valid[1] <= 1'b0;
-      detect_valid[2] <= 1'b0;
+      detect_valid <= '{default: 1'b0};
     end else begin
       detect_valid[0] <= in_valid;
-      detect_valid[1] <= detect_valid[0];
-      detect_valid[2] <= detect_valid[1];
+      for (int stage = 1; stage < 4; stage++) begin
+        detect_valid[stage] <= detect_valid[stage-1];
+      end
     end
   end
 

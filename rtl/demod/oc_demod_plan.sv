@@ -90,6 +90,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   logic [  CarrierW-1:0] list_carrier;
   logic                  hdr_take;
+  logic                  ref_take;
   logic                  hdr_new;
   logic [     BankW-1:0] hdr_bank;
   logic [       SfW-1:0] hdr_sf;
@@ -145,6 +146,7 @@ module oc_demod_plan
       .lws_sf       (lws_sf[list_carrier]),
       .lws_slot     (lws_slot[list_carrier]),
       .hdr_take     (hdr_take),
+      .ref_take     (ref_take),
       .hdr_new      (hdr_new),
       .hdr_bank     (hdr_bank),
       .hdr_sf       (hdr_sf),
@@ -567,7 +569,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // The take is in the cycle of the choice, so that a write to the chosen
   // bank in that cycle is refused.
-  assign refs.take      = hdr_take && hdr_new && hdr_mc_valid;
+  assign refs.take      = ref_take;
   assign refs.take_bank = hdr_mc;
 
   always_ff @(posedge clk) begin

@@ -56,8 +56,10 @@ module oc_demod_plan_list
     input  logic [  SfTagW-1:0] lws_sf,
     input  logic [   SlotW-1:0] lws_slot,
 
-    // Header taken: the state to set for the bank and the carrier
+    // Header taken: the state to set for the bank and the carrier. ref_take
+    // is the header taken into a new bank with a MODCOD bank chosen.
     output logic                  hdr_take,
+    output logic                  ref_take,
     output logic                  hdr_new,
     output logic [     BankW-1:0] hdr_bank,
     output logic [       SfW-1:0] hdr_sf,
@@ -169,9 +171,8 @@ module oc_demod_plan_list
   logic [  BankW-1:0] free_bank;
   logic               any_free;
   logic [  SlotW-1:0] hdr_slots;
-  logic               hdr_fits;
-  logic               hdr_order_ok;
-  logic               hdr_epoch_ok;
+  logic [  Banks-1:0] bank_pass;
+  logic               hdr_checks_ok;
 
   assign hdr_kind_ok = (beat_kind == KindListHeader) && (beat_class <= ClassW'(MaxClass));
   assign sf_diff     = beat_sf[SfTagW-1:0] - cur_sf;
@@ -194,12 +195,33 @@ module oc_demod_plan_list
     end
   end
 
-  assign hdr_found    = |hdr_match;
-  assign any_free     = ~&bank_used;
-  assign hdr_total    = hdr_found ? bank_total[bank_at(match_bank)] : '0;
-  assign hdr_fits     = (hdr_total + TotalW'(hdr_slots)) <= TableEnd;
-  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[bank_at(match_bank)]);
-  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[bank_at(match_bank)]);
+  assign hdr_found = |hdr_match;
+  assign any_free  = ~&bank_used;
+
+  always_comb begin
+    hdr_total = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (hdr_match[b]) begin
+        hdr_total = hdr_total | bank_total[b];
+      end
+    end
+  end
+
+  // The checks against a bank's lists are made for every bank and picked by
+  // the one-hot match, with the fit worked out from the flops for each class
+  // ahead of the beat, so that the beat enters late in the decision.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      logic [2**ClassW-1:0] fits;
+      for (int k = 0; k < 2 ** ClassW; k++) begin
+        fits[k] = (bank_total[b] + TotalW'(class_slots(ClassW'(k)))) <= TableEnd;
+      end
+      bank_pass[b] = fits[beat_class] && (s_list_tdest > bank_last[b])
+                  && (beat_epoch == bank_epoch[b]);
+    end
+  end
+
+  assign hdr_checks_ok = hdr_found ? |(hdr_match & bank_pass) : (TotalW'(hdr_slots) <= TableEnd);
 
   // MODCOD bank choice of spec 8.1, from the tags of this cycle
   logic [1:0][EpochW-1:0] tag_dist;
@@ -268,7 +290,7 @@ module oc_demod_plan_list
             errors    = 2'd1;
           end else if (hdr_far || (!hdr_found && !any_free)) begin
             take_beat = 1'b0;
-          end else if (!hdr_fits || !hdr_order_ok || !hdr_epoch_ok) begin
+          end else if (!hdr_checks_ok) begin
             take_beat = 1'b1;
             errors    = 2'd1;
           end else begin
@@ -329,6 +351,9 @@ module oc_demod_plan_list
 
   // Header outputs: the taken list's bank and carrier state
   assign hdr_take      = rst_n && s_list_tvalid && hdr_ok;
+  assign ref_take      = rst_n && s_list_tvalid && (state == StIdle) && hdr_kind_ok && !hdr_behind
+                      && !hdr_far && !hdr_found && any_free && (TotalW'(hdr_slots) <= TableEnd)
+                      && choice_valid;
   assign hdr_new       = !hdr_found;
   assign hdr_bank      = hdr_found ? match_bank : free_bank;
   assign hdr_sf        = beat_sf;

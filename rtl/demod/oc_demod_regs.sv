@@ -125,27 +125,34 @@ module oc_demod_regs
   // Bank references (section 8.2)
   // ---------------------------------------------------------------------------
   logic [1:0][RefCountW-1:0] ref_count;
-  logic [1:0]                ref_take_now;
-  logic [1:0]                bank_referenced;
+  logic [1:0][RefCountW-1:0] ref_held;
+  logic [1:0]                plan_take;
+  logic [1:0]                plan_take_q;
+  logic [1:0]                held;
 
   // A take in the cycle of a write refuses it too: the list that takes the
-  // reference chose the bank from the registers of that cycle.
+  // reference chose the bank from the registers of that cycle. The plan's
+  // take comes from the list port late in the cycle, so it enters the held
+  // count a cycle later and counts beside it until then. ref_count is the
+  // whole count.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      ref_take_now[b] = (plan_refs.take && (plan_refs.take_bank == 1'(b)))
-                      || (ingest_refs.take && (ingest_refs.take_bank == 1'(b)))
-                      || (out_refs.take && (out_refs.take_bank == 1'(b)));
-      bank_referenced[b] = (ref_count[b] != '0) || ref_take_now[b];
+      plan_take[b] = plan_refs.take && (plan_refs.take_bank == 1'(b));
+      ref_count[b] = ref_held[b] + RefCountW'(plan_take_q[b]);
+      held[b]      = (ref_held[b] != '0) || plan_take_q[b]
+                  || (ingest_refs.take && (ingest_refs.take_bank == 1'(b)))
+                  || (out_refs.take && (out_refs.take_bank == 1'(b)));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ref_count <= '0;
+      ref_held    <= '0;
+      plan_take_q <= '0;
     end else begin
+      plan_take_q <= plan_take;
       for (int b = 0; b < 2; b++) begin
-        ref_count[b] <= ref_count[b]
-            + RefCountW'(plan_refs.take && (plan_refs.take_bank == 1'(b)))
+        ref_held[b] <= ref_count[b]
             + RefCountW'(ingest_refs.take && (ingest_refs.take_bank == 1'(b)))
             + RefCountW'(out_refs.take && (out_refs.take_bank == 1'(b)))
             - RefCountW'(plan_refs.release_ref && (plan_refs.release_bank == 1'(b)))
@@ -167,6 +174,7 @@ module oc_demod_regs
   logic                write_ok;
   logic                write_modcod;
   logic                write_bank;
+  logic                write_bank_word;
   logic                write_refused;
 
   assign s_axil_awready = rst_n & ~aw_full & ~s_axil_bvalid;
@@ -176,8 +184,8 @@ module oc_demod_regs
   // Bank of an EPOCH or MODCOD word, and whether the write is refused
   assign write_modcod   = (aw_addr[AxiAddrW-1:7] == ModcodPage) && (aw_addr[1:0] == 2'b00);
   assign write_bank     = write_modcod ? aw_addr[6] : aw_addr[2];
-  assign write_refused  = ((aw_addr == RegBank0Epoch) || (aw_addr == RegBank1Epoch) || write_modcod)
-                        && bank_referenced[write_bank];
+  assign write_bank_word = (aw_addr == RegBank0Epoch) || (aw_addr == RegBank1Epoch) || write_modcod;
+  assign write_refused   = write_bank_word && (held[write_bank] || plan_take[write_bank]);
 
   assign write_error    = write_refused
                        || ((aw_addr == RegWindow) && (w_data[WindowW-1:0] > WindowW'(WindowMax)));
@@ -287,16 +295,27 @@ module oc_demod_regs
       count_step[n] = 2'(plan_events.count[n]) + 2'(ingest_events.count[n])
                     + 2'(out_events.count[n]);
     end
-    count_step[CountBankRefused] = count_step[CountBankRefused] + 2'(refused_event);
   end
 
   // A read in the cycle of an increment sees the value before it.
+  // BANK_REFUSED, raised here only, loads its next value from a register that
+  // holds it ready, because the refusal waits for the plan's take late in the
+  // cycle.
+  logic [31:0] refused_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counter <= '0;
+      counter      <= '0;
+      refused_next <= 32'd1;
     end else begin
       for (int n = 0; n < Counters; n++) begin
-        counter[n] <= counter[n] + 32'(count_step[n]);
+        if (n != CountBankRefused) begin
+          counter[n] <= counter[n] + 32'(count_step[n]);
+        end
+      end
+      if (refused_event) begin
+        counter[CountBankRefused] <= refused_next;
+        refused_next              <= refused_next + 32'd1;
       end
     end
   end

@@ -100,7 +100,6 @@ module oc_demod_plan
   logic [  CarrierW-1:0] hdr_carrier;
   logic [    ClassW-1:0] hdr_class;
   logic [TableAddrW-1:0] hdr_base;
-  logic [    TotalW-1:0] hdr_total;
   logic                  wr_req;
   logic [     BankW-1:0] wr_bank;
   logic [TableAddrW-1:0] wr_addr;
@@ -156,7 +155,6 @@ module oc_demod_plan
       .hdr_carrier  (hdr_carrier),
       .hdr_class    (hdr_class),
       .hdr_base     (hdr_base),
-      .hdr_total    (hdr_total),
       .wr_req       (wr_req),
       .wr_bank      (wr_bank),
       .wr_addr      (wr_addr),
@@ -172,6 +170,39 @@ module oc_demod_plan
       .ev_list      (ev_list),
       .ev_error     (ev_error)
   );
+
+  // ---------------------------------------------------------------------------
+  // Header registers
+  // ---------------------------------------------------------------------------
+  // The per-carrier list state and the bank's totals are written a cycle
+  // after the header is taken, to keep the list port out of their decode.
+  // Their next reader is the list answer for a sample beat, which takes the
+  // header from these registers in that cycle. The next header is checked ten
+  // cycles later at the earliest, and lookups of the list come later still.
+  logic                  set_valid;
+  logic [     BankW-1:0] set_bank;
+  logic [    SfTagW-1:0] set_tag;
+  logic [  CarrierW-1:0] set_carrier;
+  logic [    ClassW-1:0] set_class;
+  logic [TableAddrW-1:0] set_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_valid <= 1'b0;
+    end else begin
+      set_valid <= hdr_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_take) begin
+      set_bank    <= hdr_bank;
+      set_tag     <= hdr_sf[SfTagW-1:0];
+      set_carrier <= hdr_carrier;
+      set_class   <= hdr_class;
+      set_base    <= hdr_base;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Close sweep
@@ -228,6 +259,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   logic             info_found;
   logic [BankW-1:0] info_bank;
+  logic             info_fresh;
   logic             info_hit;
 
   always_comb begin
@@ -241,7 +273,11 @@ module oc_demod_plan
     end
   end
 
-  assign info_hit = lookup.info_valid && info_found && list_present[bank_at(info_bank)][lookup.info_carrier];
+  // A header taken in the cycle before is not in the bank state yet
+  assign info_fresh = set_valid && (set_tag == lookup.info_sf)
+                   && (set_carrier == lookup.info_carrier);
+  assign info_hit   = lookup.info_valid && (info_fresh
+                   || (info_found && list_present[bank_at(info_bank)][lookup.info_carrier]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,7 +285,13 @@ module oc_demod_plan
       lookup.info_class   <= '0;
     end else begin
       lookup.info_present <= info_hit;
-      lookup.info_class   <= info_hit ? list_class[bank_at(info_bank)][lookup.info_carrier] : '0;
+      if (!info_hit) begin
+        lookup.info_class <= '0;
+      end else if (info_fresh) begin
+        lookup.info_class <= set_class;
+      end else begin
+        lookup.info_class <= list_class[bank_at(info_bank)][lookup.info_carrier];
+      end
     end
   end
 
@@ -501,8 +543,10 @@ module oc_demod_plan
         end
       end
       if (hdr_take) begin
-        bank_used[hdr_bank]                 <= 1'b1;
-        list_present[hdr_bank][hdr_carrier] <= 1'b1;
+        bank_used[hdr_bank] <= 1'b1;
+      end
+      if (set_valid) begin
+        list_present[set_bank][set_carrier] <= 1'b1;
       end
       if (free_valid) begin
         bank_used[free_bank]    <= 1'b0;
@@ -513,18 +557,18 @@ module oc_demod_plan
   end
 
   always_ff @(posedge clk) begin
-    if (hdr_take) begin
-      if (hdr_new) begin
-        bank_sf[hdr_bank]       <= hdr_sf;
-        bank_epoch[hdr_bank]    <= hdr_epoch;
-        bank_mc_valid[hdr_bank] <= hdr_mc_valid;
-        bank_mc[hdr_bank]       <= hdr_mc;
-      end
-      bank_total[hdr_bank]                <= hdr_total + TotalW'(class_slots(hdr_class));
-      bank_last[hdr_bank]                 <= hdr_carrier;
-      list_class[hdr_bank][hdr_carrier]   <= hdr_class;
-      list_base[hdr_bank][hdr_carrier]    <= hdr_base;
-      list_next[hdr_bank][hdr_carrier]    <= '0;
+    if (hdr_take && hdr_new) begin
+      bank_sf[hdr_bank]       <= hdr_sf;
+      bank_epoch[hdr_bank]    <= hdr_epoch;
+      bank_mc_valid[hdr_bank] <= hdr_mc_valid;
+      bank_mc[hdr_bank]       <= hdr_mc;
+    end
+    if (set_valid) begin
+      bank_total[set_bank]                <= TotalW'(set_base) + TotalW'(class_slots(set_class));
+      bank_last[set_bank]                 <= set_carrier;
+      list_class[set_bank][set_carrier]   <= set_class;
+      list_base[set_bank][set_carrier]    <= set_base;
+      list_next[set_bank][set_carrier]    <= '0;
     end
     // The first slot not looked up moves on when it is looked up.
     if (l2_in_range && (l2_slot == list_next[bank_at(l2_bank)][l2_carrier])) begin

@@ -69,7 +69,6 @@ module oc_demod_plan_list
     output logic [  CarrierW-1:0] hdr_carrier,
     output logic [    ClassW-1:0] hdr_class,
     output logic [TableAddrW-1:0] hdr_base,
-    output logic [    TotalW-1:0] hdr_total,
 
     // Table writes
     output logic                  wr_req,
@@ -171,6 +170,7 @@ module oc_demod_plan_list
   logic [  BankW-1:0] free_bank;
   logic               any_free;
   logic [  SlotW-1:0] hdr_slots;
+  logic [ TotalW-1:0] hdr_total;
   logic [  Banks-1:0] bank_pass;
   logic               hdr_checks_ok;
 

@@ -468,6 +468,9 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // Bank ports: lookup reads, then lookup clears, then the sweep, then lists
   // ---------------------------------------------------------------------------
+  // Every readable entry that a lookup reads is cleared, record or not, so
+  // that the port choice, and s_list_tready with it, does not wait for the
+  // bank's read data. An entry without a record is already 0.
   logic [Banks-1:0] port_lookup_rd;
   logic [Banks-1:0] port_lookup_wr;
   logic [Banks-1:0] port_sweep_rd;
@@ -476,7 +479,7 @@ module oc_demod_plan
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       port_lookup_rd[b] = l3_valid && l3_readable && (l3_bank == BankW'(b));
-      port_lookup_wr[b] = l4_record && (l4_bank == BankW'(b));
+      port_lookup_wr[b] = l4_valid && l4_readable && (l4_bank == BankW'(b));
       port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b))
                        && !port_lookup_rd[b] && !port_lookup_wr[b];
       port_list_wr[b]   = wr_req && (wr_bank == BankW'(b))

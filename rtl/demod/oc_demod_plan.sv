@@ -257,41 +257,35 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // Info answers: present and class of a carrier's list, one cycle later
   // ---------------------------------------------------------------------------
-  logic             info_found;
-  logic [BankW-1:0] info_bank;
-  logic             info_fresh;
-  logic             info_hit;
-
-  always_comb begin
-    info_found = 1'b0;
-    info_bank  = '0;
-    for (int b = 0; b < Banks; b++) begin
-      if (bank_open[b] && (bank_tag[b] == lookup.info_sf)) begin
-        info_found = 1'b1;
-        info_bank  = BankW'(b);
-      end
-    end
-  end
+  // Each bank's entry for the carrier is read beside the superframe match,
+  // and the matching bank is picked one-hot.
+  logic              info_fresh;
+  logic              info_hit;
+  logic [ClassW-1:0] info_class;
 
   // A header taken in the cycle before is not in the bank state yet
   assign info_fresh = set_valid && (set_tag == lookup.info_sf)
                    && (set_carrier == lookup.info_carrier);
-  assign info_hit   = lookup.info_valid && (info_fresh
-                   || (info_found && list_present[bank_at(info_bank)][lookup.info_carrier]));
+
+  always_comb begin
+    info_hit   = info_fresh;
+    info_class = info_fresh ? set_class : '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_open[b] && (bank_tag[b] == lookup.info_sf)
+          && list_present[b][lookup.info_carrier]) begin
+        info_hit   = 1'b1;
+        info_class = info_class | list_class[b][lookup.info_carrier];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup.info_present <= 1'b0;
       lookup.info_class   <= '0;
     end else begin
-      lookup.info_present <= info_hit;
-      if (!info_hit) begin
-        lookup.info_class <= '0;
-      end else if (info_fresh) begin
-        lookup.info_class <= set_class;
-      end else begin
-        lookup.info_class <= list_class[bank_at(info_bank)][lookup.info_carrier];
-      end
+      lookup.info_present <= lookup.info_valid && info_hit;
+      lookup.info_class   <= lookup.info_valid ? info_class : '0;
     end
   end
 
@@ -311,14 +305,18 @@ module oc_demod_plan
   logic [     SlotW-1:0]   l1_slot;
   logic                    l1_found;
   logic [     BankW-1:0]   l1_bank;
+  logic [     Banks-1:0]   l1_match;
 
   logic                    l2_valid;
   logic                    l2_found;
   logic [     BankW-1:0]   l2_bank;
+  logic [     Banks-1:0]   l2_match;
   logic [  CarrierW-1:0]   l2_carrier;
   logic [     SlotW-1:0]   l2_slot;
   logic                    l2_present;
   logic [    ClassW-1:0]   l2_class;
+  logic [TableAddrW-1:0]   l2_base;
+  logic [     SlotW-1:0]   l2_next;
   logic                    l2_unwritten;
   logic                    l2_in_range;
   logic                    l2_readable;
@@ -357,18 +355,32 @@ module oc_demod_plan
     l1_found = 1'b0;
     l1_bank  = '0;
     for (int b = 0; b < Banks; b++) begin
-      if (bank_open[b] && (bank_tag[b] == l1_sf)) begin
+      l1_match[b] = bank_open[b] && (bank_tag[b] == l1_sf);
+      if (l1_match[b]) begin
         l1_found = 1'b1;
         l1_bank  = BankW'(b);
       end
     end
   end
 
-  // Stage 2: the carrier's list. A slot at or above the write pointer of the
-  // list being taken has no record yet: a record taken for it from now on is
-  // LATE.
-  assign l2_present   = list_present[bank_at(l2_bank)][l2_carrier];
-  assign l2_class     = list_class[bank_at(l2_bank)][l2_carrier];
+  // Stage 2: the carrier's list, read in every bank and picked by the
+  // one-hot match. A slot at or above the write pointer of the list being
+  // taken has no record yet: a record taken for it from now on is LATE.
+  always_comb begin
+    l2_present = 1'b0;
+    l2_class   = '0;
+    l2_base    = '0;
+    l2_next    = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (l2_match[b]) begin
+        l2_present = l2_present | list_present[b][l2_carrier];
+        l2_class   = l2_class | list_class[b][l2_carrier];
+        l2_base    = l2_base | list_base[b][l2_carrier];
+        l2_next    = l2_next | list_next[b][l2_carrier];
+      end
+    end
+  end
+
   assign l2_unwritten = list_busy && (list_busy_bank == l2_bank) && (list_carrier == l2_carrier)
                      && (l2_slot >= list_busy_wp);
   assign l2_in_range  = l2_valid && l2_found && l2_present && (l2_slot < class_slots(l2_class));
@@ -421,11 +433,12 @@ module oc_demod_plan
     end
     l2_found    <= l1_found;
     l2_bank     <= l1_bank;
+    l2_match    <= l1_match;
     l2_carrier  <= l1_carrier;
     l2_slot     <= l1_slot;
     l3_readable <= l2_readable;
     l3_bank     <= l2_bank;
-    l3_addr     <= list_base[bank_at(l2_bank)][l2_carrier] + TableAddrW'(l2_slot);
+    l3_addr     <= l2_base + TableAddrW'(l2_slot);
     l3_carrier  <= l2_carrier;
     l3_class    <= l2_class;
     l3_slot     <= l2_slot;
@@ -574,7 +587,7 @@ module oc_demod_plan
       list_next[set_bank][set_carrier]    <= '0;
     end
     // The first slot not looked up moves on when it is looked up.
-    if (l2_in_range && (l2_slot == list_next[bank_at(l2_bank)][l2_carrier])) begin
+    if (l2_in_range && (l2_slot == l2_next)) begin
       list_next[l2_bank][l2_carrier] <= l2_slot + 1'b1;
     end
   end

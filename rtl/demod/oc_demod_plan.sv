@@ -36,6 +36,7 @@ module oc_demod_plan
 );
 
   localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned PlaceW = SlotW + MaxClass;
   localparam int unsigned TotalW = TableAddrW + 1;
   localparam int unsigned EntryW = 1 + TidW + ModcodW;
   localparam int unsigned SideW = CarrierW + $bits(burst_t);
@@ -80,15 +81,20 @@ module oc_demod_plan
     end
   end
 
-  // Per carrier, the last window start looked up (spec 5.3)
+  // Per carrier, the last window start looked up (spec 5.3), and that of the
+  // carrier of the list in progress
   logic [Carriers-1:0]              lws_valid;
   logic [Carriers-1:0][SfTagW-1:0]  lws_sf;
   logic [Carriers-1:0][ SlotW-1:0]  lws_slot;
+  logic                             list_lws_valid;
+  logic               [SfTagW-1:0]  list_lws_sf;
+  logic               [PlaceW-1:0]  list_lws_start;
 
   // ---------------------------------------------------------------------------
   // List intake
   // ---------------------------------------------------------------------------
   logic [  CarrierW-1:0] list_carrier;
+  logic [    ClassW-1:0] list_busy_class;
   logic                  hdr_take;
   logic                  ref_take;
   logic                  hdr_new;
@@ -141,9 +147,10 @@ module oc_demod_plan
       .tag_valid    (settings.bank_valid),
       .tag_first    (tag_first),
       .list_carrier (list_carrier),
-      .lws_valid    (lws_valid[list_carrier]),
-      .lws_sf       (lws_sf[list_carrier]),
-      .lws_slot     (lws_slot[list_carrier]),
+      .list_class   (list_busy_class),
+      .lws_valid    (list_lws_valid),
+      .lws_sf       (list_lws_sf),
+      .lws_start    (list_lws_start),
       .hdr_take     (hdr_take),
       .ref_take     (ref_take),
       .hdr_new      (hdr_new),
@@ -450,6 +457,51 @@ module oc_demod_plan
     l4_slot     <= l3_slot;
     // The burst is 0 without a record; a NO_EPOCH record shows its status.
     lookup.rsp_burst <= l4_record ? l4_burst : '0;
+  end
+
+  // The list's carrier reads its last window start from registers that take
+  // the lookup of the same cycle, so that the record check, and tready with
+  // it, does not wait for the carrier mux. The slot is kept in start units
+  // of the list's class. The state of both the carrier in progress and that
+  // of a header on the port is worked out, and the header picks last.
+  logic              hdr_lws_valid;
+  logic [SfTagW-1:0] hdr_lws_sf;
+  logic [ SlotW-1:0] hdr_lws_slot;
+  logic              next_lws_valid;
+  logic [SfTagW-1:0] next_lws_sf;
+  logic [ SlotW-1:0] next_lws_slot;
+
+  always_comb begin
+    hdr_lws_valid  = lws_valid[hdr_carrier];
+    hdr_lws_sf     = lws_sf[hdr_carrier];
+    hdr_lws_slot   = lws_slot[hdr_carrier];
+    next_lws_valid = lws_valid[list_carrier];
+    next_lws_sf    = lws_sf[list_carrier];
+    next_lws_slot  = lws_slot[list_carrier];
+    if (req_take && (lookup.req_carrier == hdr_carrier)) begin
+      hdr_lws_valid = 1'b1;
+      hdr_lws_sf    = lookup.req_sf;
+      hdr_lws_slot  = lookup.req_slot;
+    end
+    if (req_take && (lookup.req_carrier == list_carrier)) begin
+      next_lws_valid = 1'b1;
+      next_lws_sf    = lookup.req_sf;
+      next_lws_slot  = lookup.req_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_lws_valid <= 1'b0;
+    end else begin
+      list_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    list_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
+    list_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
+                               : PlaceW'(next_lws_slot) << list_busy_class;
   end
 
   // NO_EPOCH records leave as side bursts; the lookup answers no hit.

@@ -18,6 +18,7 @@ module oc_demod_plan_list
     parameter  int unsigned Banks  = ListSuperframes,
     localparam int unsigned BankW  = $clog2(Banks),
     localparam int unsigned TotalW = TableAddrW + 1,
+    localparam int unsigned PlaceW = SlotW + MaxClass,
     localparam int unsigned EntryW = 1 + TidW + ModcodW
 ) (
     input logic clk,
@@ -50,11 +51,13 @@ module oc_demod_plan_list
     input logic [1:0]             tag_valid,
     input logic [1:0][EpochW-1:0] tag_first,
 
-    // Last window start of the carrier of the list in progress (spec 5.3)
+    // Last window start of the carrier of the list in progress (spec 5.3),
+    // its slot in start units of the list's class
     output logic [CarrierW-1:0] list_carrier,
+    output logic [  ClassW-1:0] list_class,
     input  logic                lws_valid,
     input  logic [  SfTagW-1:0] lws_sf,
-    input  logic [   SlotW-1:0] lws_slot,
+    input  logic [  PlaceW-1:0] lws_start,
 
     // Header taken: the state to set for the bank and the carrier. ref_take
     // is the header taken into a new bank with a MODCOD bank chosen.
@@ -146,12 +149,14 @@ module oc_demod_plan_list
   logic [TableAddrW-1:0]   in_base;
   logic [   SlotW-1:0]     in_slots;
   logic [   SlotW-1:0]     in_wp;
+  logic [  PlaceW-1:0]     in_wp_start;
   logic [         8:0]     in_count;
   logic [         8:0]     in_seen;
   logic                    in_prev_valid;
   logic [  StartW-1:0]     in_prev_start;
 
   assign list_carrier = in_carrier;
+  assign list_class   = in_class;
   assign busy         = (state == StRecords) || (state == StFill)
                      || ((state == StDrop) && drop_fill);
   assign busy_bank    = in_bank;
@@ -241,7 +246,6 @@ module oc_demod_plan_list
   // ---------------------------------------------------------------------------
   // Record checks
   // ---------------------------------------------------------------------------
-  logic [   SlotW-1:0] rec_slot;
   logic [  StartW-1:0] class_mask;
   logic                rec_kind_ok;
   logic                rec_bad;
@@ -250,8 +254,10 @@ module oc_demod_plan_list
   logic                count_fault;
   logic [ SfTagW-1:0]  lws_diff;
 
+  // Slots are compared in start units, held in registers, so that the beat's
+  // start enters the compares as it is. A start that is not a multiple of
+  // 2^class is dropped before either compare counts.
   assign class_mask  = StartW'((1 << in_class) - 1);
-  assign rec_slot    = SlotW'(beat_start >> in_class);
   assign rec_kind_ok = (beat_kind == KindListRecord);
   assign rec_bad     = (beat_start >= StartW'(SlotsPerSf)) || ((beat_start & class_mask) != '0)
                     || (in_prev_valid && (beat_start <= in_prev_start));
@@ -261,7 +267,7 @@ module oc_demod_plan_list
   // The window of the slot has started when the carrier had a window start
   // at this slot or later of the list's superframe, or in a later superframe.
   assign lws_diff    = lws_sf - in_sf[SfTagW-1:0];
-  assign rec_late    = lws_valid && (((lws_diff == '0) && (lws_slot >= rec_slot))
+  assign rec_late    = lws_valid && (((lws_diff == '0) && (lws_start >= PlaceW'(beat_start)))
                                     || ((lws_diff != '0) && !lws_diff[SfTagW-1]));
 
   // ---------------------------------------------------------------------------
@@ -312,7 +318,7 @@ module oc_demod_plan_list
           end else if (rec_bad) begin
             take_beat = 1'b1;
             errors    = 2'(1) + 2'(count_fault);
-          end else if (in_wp != rec_slot) begin
+          end else if (in_wp_start != PlaceW'(beat_start)) begin
             // Slots below the record are written empty first.
             wr_req = 1'b1;
           end else begin
@@ -377,6 +383,7 @@ module oc_demod_plan_list
       in_base       <= '0;
       in_slots      <= '0;
       in_wp         <= '0;
+      in_wp_start   <= '0;
       in_count      <= '0;
       in_seen       <= '0;
       in_prev_valid <= 1'b0;
@@ -395,6 +402,7 @@ module oc_demod_plan_list
               in_base       <= hdr_base;
               in_slots      <= hdr_slots;
               in_wp         <= '0;
+              in_wp_start   <= '0;
               in_count      <= beat_records;
               in_seen       <= '0;
               in_prev_valid <= 1'b0;
@@ -417,7 +425,8 @@ module oc_demod_plan_list
 
         StRecords: begin
           if (wr_req && wr_grant) begin
-            in_wp <= wp_next;
+            in_wp       <= wp_next;
+            in_wp_start <= PlaceW'(wp_next) << in_class;
           end
           if (s_list_tvalid && take_beat) begin
             if (rec_kind_ok) begin
@@ -444,7 +453,8 @@ module oc_demod_plan_list
 
         StFill: begin
           if (wr_req && wr_grant) begin
-            in_wp <= wp_next;
+            in_wp       <= wp_next;
+            in_wp_start <= PlaceW'(wp_next) << in_class;
             if (wp_next == in_slots) begin
               state <= StIdle;
             end

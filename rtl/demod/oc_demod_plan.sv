@@ -216,7 +216,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   logic [     Banks-1:0] bank_blocked;
   logic [     BankW-1:0] sweep_bank;
-  logic [  CarrierW-1:0] sweep_carrier;
+  logic [  CarrierW-1:0] sweep_read_carrier;
   logic                  sw_req;
   logic [TableAddrW-1:0] sw_addr;
   logic                  sw_grant;
@@ -238,11 +238,11 @@ module oc_demod_plan
       .bank_closing (bank_used & bank_closing),
       .bank_blocked (bank_blocked),
       .sweep_bank   (sweep_bank),
-      .sweep_carrier(sweep_carrier),
+      .read_carrier (sweep_read_carrier),
       .bank_present (list_present[bank_at(sweep_bank)]),
-      .car_class    (list_class[bank_at(sweep_bank)][sweep_carrier]),
-      .car_base     (list_base[bank_at(sweep_bank)][sweep_carrier]),
-      .car_next     (list_next[bank_at(sweep_bank)][sweep_carrier]),
+      .car_class    (list_class[bank_at(sweep_bank)][sweep_read_carrier]),
+      .car_base     (list_base[bank_at(sweep_bank)][sweep_read_carrier]),
+      .car_next     (list_next[bank_at(sweep_bank)][sweep_read_carrier]),
       .bank_sf      (bank_sf[bank_at(sweep_bank)]),
       .bank_epoch   (bank_epoch[bank_at(sweep_bank)]),
       .bank_mc_valid(bank_mc_valid[bank_at(sweep_bank)]),

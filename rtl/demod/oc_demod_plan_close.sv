@@ -10,7 +10,7 @@
 // bank is freed and its MODCOD reference is given back.
 //
 // Cycles of one close: one per swept slot, two per carrier with a list, and a
-// few to start and end: at most 4,096 + 2 x 64 + 4 = 4,228 while the side
+// few to start and end: at most 4,096 + 2 x 64 + 5 = 4,229 while the side
 // output takes a burst per cycle. The sweep waits while a list is still being
 // written into the bank or a lookup of it is in flight, which takes at most
 // the rest of that list.
@@ -28,9 +28,10 @@ module oc_demod_plan_close
     input logic [Banks-1:0] bank_closing,
     input logic [Banks-1:0] bank_blocked,
 
-    // The bank and carrier under sweep, and their state
+    // The bank under sweep and its state. The carrier state is that of
+    // read_carrier, the next carrier to sweep.
     output logic [     BankW-1:0] sweep_bank,
-    output logic [  CarrierW-1:0] sweep_carrier,
+    output logic [  CarrierW-1:0] read_carrier,
     input  logic [  Carriers-1:0] bank_present,
     input  logic [    ClassW-1:0] car_class,
     input  logic [TableAddrW-1:0] car_base,
@@ -65,6 +66,7 @@ module oc_demod_plan_close
 
   typedef enum logic [2:0] {
     StIdle,
+    StSnap,
     StFind,
     StLoad,
     StRead,
@@ -72,7 +74,12 @@ module oc_demod_plan_close
   } state_e;
 
   state_e                  state;
-  logic [     CarrierW:0]  carrier_from;
+  logic [  CarrierW-1:0]   sweep_carrier;
+  logic [  Carriers-1:0]   carrier_left;
+  logic [  Carriers-1:0]   next_one_hot;
+  logic [    ClassW-1:0]   load_class;
+  logic [TableAddrW-1:0]   load_base;
+  logic [     SlotW-1:0]   load_next;
   logic [    ClassW-1:0]   sw_class;
   logic [     SlotW-1:0]   sw_slot;
   logic [     SlotW-1:0]   sw_end;
@@ -87,11 +94,11 @@ module oc_demod_plan_close
   // ---------------------------------------------------------------------------
   // Bank and carrier choice
   // ---------------------------------------------------------------------------
-  logic [   Banks-1:0] startable;
-  logic [   BankW-1:0] start_bank;
-  logic [Carriers-1:0] carrier_left;
-  logic                carrier_found;
-  logic [CarrierW-1:0] carrier_first;
+  // The bank's carriers are taken once at the start, and the next one to
+  // sweep is kept in registers, one-hot and as an index, so that its list
+  // state is read in the cycle before it is needed.
+  logic [Banks-1:0] startable;
+  logic [BankW-1:0] start_bank;
 
   assign startable = bank_closing & ~bank_blocked;
 
@@ -104,20 +111,25 @@ module oc_demod_plan_close
     end
   end
 
-  always_comb begin
-    carrier_first = '0;
-    for (int c = 0; c < Carriers; c++) begin
-      carrier_left[c] = bank_present[c] && (CarrierW'(c) >= carrier_from[CarrierW-1:0])
-                     && !carrier_from[CarrierW];
+  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] carriers);
+    logic [Carriers-1:0] below;
+    below = carriers;
+    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
+      below = below | (below << distance);
     end
-    for (int c = Carriers - 1; c >= 0; c--) begin
-      if (carrier_left[c]) begin
-        carrier_first = CarrierW'(c);
+    return carriers & ~(below << 1);
+  endfunction
+
+  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
+    logic [CarrierW-1:0] index;
+    index = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (one_hot[c]) begin
+        index = index | CarrierW'(c);
       end
     end
-  end
-
-  assign carrier_found = |carrier_left;
+    return index;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Sweep
@@ -139,7 +151,12 @@ module oc_demod_plan_close
       state         <= StIdle;
       sweep_bank    <= '0;
       sweep_carrier <= '0;
-      carrier_from  <= '0;
+      read_carrier  <= '0;
+      carrier_left  <= '0;
+      next_one_hot  <= '0;
+      load_class    <= '0;
+      load_base     <= '0;
+      load_next     <= '0;
       sw_class      <= '0;
       sw_slot       <= '0;
       sw_end        <= '0;
@@ -148,16 +165,27 @@ module oc_demod_plan_close
       case (state)
         StIdle: begin
           if (|startable) begin
-            sweep_bank   <= start_bank;
-            carrier_from <= '0;
-            state        <= StFind;
+            sweep_bank <= start_bank;
+            state      <= StSnap;
           end
         end
 
+        StSnap: begin
+          carrier_left <= bank_present;
+          next_one_hot <= lowest(bank_present);
+          read_carrier <= index_of(lowest(bank_present));
+          state        <= StFind;
+        end
+
         StFind: begin
-          if (carrier_found) begin
-            sweep_carrier <= carrier_first;
-            carrier_from  <= (CarrierW + 1)'(carrier_first) + 1'b1;
+          if (carrier_left != '0) begin
+            sweep_carrier <= read_carrier;
+            carrier_left  <= carrier_left & ~next_one_hot;
+            next_one_hot  <= lowest(carrier_left & ~next_one_hot);
+            read_carrier  <= index_of(lowest(carrier_left & ~next_one_hot));
+            load_class    <= car_class;
+            load_base     <= car_base;
+            load_next     <= car_next;
             state         <= StLoad;
           end else begin
             state <= StDrain;
@@ -165,11 +193,11 @@ module oc_demod_plan_close
         end
 
         StLoad: begin
-          sw_class <= car_class;
-          sw_slot  <= car_next;
-          sw_end   <= class_slots(car_class);
-          sw_addr  <= car_base + TableAddrW'(car_next);
-          state    <= (car_next < class_slots(car_class)) ? StRead : StFind;
+          sw_class <= load_class;
+          sw_slot  <= load_next;
+          sw_end   <= class_slots(load_class);
+          sw_addr  <= load_base + TableAddrW'(load_next);
+          state    <= (load_next < class_slots(load_class)) ? StRead : StFind;
         end
 
         StRead: begin

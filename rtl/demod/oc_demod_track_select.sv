@@ -33,7 +33,9 @@ module oc_demod_track_select
     input  logic                         [CarrierW-1:0] esn0_carrier
 );
 
-  localparam int unsigned Levels = $clog2(Carriers);
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned Groups = Carriers / GroupSize;
+  localparam int unsigned Levels = $clog2(Groups);
   localparam int unsigned PairW = CarrierW - 1;
   localparam int unsigned BackoffW = 3;
   localparam int unsigned EndDepth = 2;
@@ -106,8 +108,24 @@ module oc_demod_track_select
     end
   end
 
+  // The order within each group of sixteen carriers is worked out here, a
+  // cycle ahead of the pick: beats_a[c][j] is set when carrier c is fuller
+  // than member j of its group, or as full and below it.
+  logic [GroupSize-1:0] beats_a[Carriers];
+
   always_ff @(posedge clk) begin
     fullness_a <= fullness;
+    for (int c = 0; c < Carriers; c++) begin
+      for (int j = 0; j < GroupSize; j++) begin
+        int other;
+        other = (c / GroupSize) * GroupSize + j;
+        if (other < c) begin
+          beats_a[c][j] <= fullness[c] > fullness[other];
+        end else begin
+          beats_a[c][j] <= fullness[c] >= fullness[other];
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -117,9 +135,8 @@ module oc_demod_track_select
   // updates land one or two cycles after the pick and its candidate bits
   // above are one cycle old.
   logic     [Carriers-1:0] recent_q       [2];
-  logic     [   PairW-1:0] backoff_pair_q;
   logic     [BackoffW-1:0] backoff_q;
-  logic     [Carriers-1:0] blocked;
+  logic     [Carriers-1:0] blocked_q;
   logic     [Carriers-1:0] step_open;
   logic     [Carriers-1:0] control_open;
 
@@ -128,37 +145,56 @@ module oc_demod_track_select
   carrier_t                take_carrier_q;
 
   always_comb begin
-    for (int c = 0; c < Carriers; c++) begin
-      blocked[c] = (backoff_q != '0) && (PairW'(c >> 1) == backoff_pair_q);
-    end
-    step_open    = step_a & ~recent_q[0] & ~recent_q[1] & ~blocked;
+    step_open    = step_a & ~recent_q[0] & ~recent_q[1] & ~blocked_q;
     control_open = control_a & ~recent_q[0] & ~recent_q[1];
   end
 
-  // Fullest ring first, lowest carrier on a tie
-  logic     [ Carriers-1:0] node_valid   [Levels+1];
-  logic     [FullnessW-1:0] node_fullness[Levels+1] [Carriers];
-  carrier_t                 node_carrier [Levels+1] [Carriers];
+  // Fullest ring first, lowest carrier on a tie: the winner of each group
+  // from the order above, then a tree over the groups. The winner is also
+  // given one-hot, from the choices along its path.
+  logic     [ Carriers-1:0] group_win;
+  logic     [   Groups-1:0] node_valid   [Levels+1];
+  logic     [FullnessW-1:0] node_fullness[Levels+1] [Groups];
+  carrier_t                 node_carrier [Levels+1] [Groups];
+  logic     [   Groups-1:0] node_right   [  Levels];
+  logic     [ Carriers-1:0] step_grant;
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      group_win[c] = step_open[c];
+      for (int j = 0; j < GroupSize; j++) begin
+        if ((c / GroupSize) * GroupSize + j != c) begin
+          group_win[c] = group_win[c] && (!step_open[(c/GroupSize)*GroupSize+j] || beats_a[c][j]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int level = 0; level <= Levels; level++) begin
       node_valid[level] = '0;
-      for (int c = 0; c < Carriers; c++) begin
-        node_fullness[level][c] = '0;
-        node_carrier[level][c]  = '0;
+      for (int g = 0; g < Groups; g++) begin
+        node_fullness[level][g] = '0;
+        node_carrier[level][g]  = '0;
       end
     end
+    for (int level = 0; level < Levels; level++) begin
+      node_right[level] = '0;
+    end
     for (int c = 0; c < Carriers; c++) begin
-      node_valid[0][c]    = step_open[c];
-      node_fullness[0][c] = fullness_a[c];
-      node_carrier[0][c]  = carrier_t'(c);
+      if (group_win[c]) begin
+        node_valid[0][c/GroupSize]    = 1'b1;
+        node_fullness[0][c/GroupSize] = node_fullness[0][c/GroupSize] | fullness_a[c];
+        node_carrier[0][c/GroupSize]  = node_carrier[0][c/GroupSize] | carrier_t'(c);
+      end
     end
     for (int level = 0; level < Levels; level++) begin
-      for (int n = 0; n < (Carriers >> (level + 1)); n++) begin
+      for (int n = 0; n < (Groups >> (level + 1)); n++) begin
         logic take_right;
         take_right = node_valid[level][2*n+1] &&
                      (!node_valid[level][2*n] ||
                       node_fullness[level][2*n+1] > node_fullness[level][2*n]);
+        node_right[level][n] = take_right;
         node_valid[level+1][n] = node_valid[level][2*n] || node_valid[level][2*n+1];
         node_fullness[level+1][n] = take_right ? node_fullness[level][2*n+1]
                                                : node_fullness[level][2*n];
@@ -166,18 +202,44 @@ module oc_demod_track_select
                                                : node_carrier[level][2*n];
       end
     end
+    for (int c = 0; c < Carriers; c++) begin
+      int group;
+      group = c / GroupSize;
+      step_grant[c] = group_win[c];
+      for (int level = 0; level < Levels; level++) begin
+        step_grant[c] = step_grant[c] && (node_right[level][group>>(level+1)] == group[level]);
+      end
+    end
   end
 
-  logic     control_any;
-  carrier_t control_carrier;
+  // Control picks go to the lowest carrier, found by a prefix of ORs
+  logic                    control_any;
+  carrier_t                control_carrier;
+  logic     [Carriers-1:0] control_first;
+  logic     [Carriers-1:0] trailer_pick;
 
   always_comb begin
+    logic [Carriers-1:0] below;
+    below = control_open;
+    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
     control_any     = control_open != '0;
+    control_first   = control_open & ~(below << 1);
     control_carrier = '0;
-    for (int c = Carriers - 1; c >= 0; c--) begin
-      if (control_open[c]) begin
-        control_carrier = carrier_t'(c);
+    for (int c = 0; c < Carriers; c++) begin
+      if (control_first[c]) begin
+        control_carrier = control_carrier | carrier_t'(c);
       end
+    end
+  end
+
+  // The trailer pick is kept one-hot beside the encoded carrier, so that the
+  // window-end pops and context updates do not wait for the encoder or the
+  // fullness tree.
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      trailer_pick[c] = (take_phase_q == 2'd0) && control_first[c] && trailer_a[c];
     end
   end
 
@@ -186,7 +248,6 @@ module oc_demod_track_select
   slot_e                  pick_kind;
   carrier_t               pick_carrier;
   logic                   pick_take;
-  logic                   pick_pop;
   logic     [StatusW-1:0] pick_status;
 
   always_comb begin
@@ -215,16 +276,22 @@ module oc_demod_track_select
     end
   end
 
-  // A trailer takes its window's end when that end is known
-  assign pick_pop = pick_valid && (pick_kind == SlotTrailer) && !pick_take &&
-                    head_valid[pick_carrier];
+  // Status of a trailer pick. A step pick carries no status, so the fullness
+  // tree is left out of this path.
+  logic     [StatusW-1:0] end_status     [Carriers];
+  carrier_t               status_carrier;
 
   always_comb begin
-    pick_status = StatusGap;
-    if (head_valid[pick_carrier] && (steps_done[pick_carrier] || !before_end[pick_carrier])) begin
-      pick_status = end_status_q[pick_carrier][0];
+    for (int c = 0; c < Carriers; c++) begin
+      end_status[c] = StatusGap;
+      if (head_valid[c] && (steps_done[c] || !before_end[c])) begin
+        end_status[c] = end_status_q[c][0];
+      end
     end
   end
+
+  assign status_carrier = (take_phase_q != 2'd0) ? take_carrier_q : control_carrier;
+  assign pick_status    = end_status[status_carrier];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -236,14 +303,20 @@ module oc_demod_track_select
       end else if (take_phase_q != 2'd0) begin
         take_phase_q <= (take_phase_q == 2'd2) ? 2'd0 : take_phase_q + 2'd1;
       end
-      recent_q[0] <= pick_valid ? (Carriers'(1) << pick_carrier) : '0;
+      if (take_phase_q != 2'd0) begin
+        recent_q[0] <= Carriers'(1) << take_carrier_q;
+      end else if (control_any) begin
+        recent_q[0] <= control_first;
+      end else begin
+        recent_q[0] <= step_grant;
+      end
       recent_q[1] <= recent_q[0];
     end
   end
 
   always_ff @(posedge clk) begin
     if (take_next) begin
-      take_carrier_q <= pick_carrier;
+      take_carrier_q <= control_carrier;
     end
   end
 
@@ -292,16 +365,22 @@ module oc_demod_track_select
   assign estimate.rd_carrier = request_carrier_q;
 
   // Leave the refused pair alone for a few cycles, as the UW engine holds it
-  // for a whole region
+  // for a whole region. blocked_q marks the pair's carriers while the count
+  // runs, decoded ahead of the pick.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backoff_q      <= '0;
-      backoff_pair_q <= '0;
+      backoff_q <= '0;
+      blocked_q <= '0;
     end else if (refuse) begin
-      backoff_q      <= '1;
-      backoff_pair_q <= request_carrier_q[CarrierW-1:1];
+      backoff_q <= '1;
+      for (int c = 0; c < Carriers; c++) begin
+        blocked_q[c] <= PairW'(c >> 1) == request_carrier_q[CarrierW-1:1];
+      end
     end else if (backoff_q != '0) begin
       backoff_q <= backoff_q - BackoffW'(1);
+      if (backoff_q == BackoffW'(1)) begin
+        blocked_q <= '0;
+      end
     end
   end
 
@@ -391,17 +470,14 @@ module oc_demod_track_select
   // ===========================================================================
   // Context updates
   // ===========================================================================
-  logic                pick_trailer;
   logic [Carriers-1:0] end_push;
   logic [Carriers-1:0] end_pop;
 
-  assign pick_trailer = pick_valid && (pick_kind == SlotTrailer) && !pick_take;
-
+  // A trailer takes its window's end when that end is known
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
       end_push[c] = window.end_valid && (window.end_carrier == carrier_t'(c));
-      end_pop[c]  = head_valid[c] && ((state_q[c] == CarrierDrain) ||
-                                      (pick_pop && (pick_carrier == carrier_t'(c))));
+      end_pop[c]  = head_valid[c] && ((state_q[c] == CarrierDrain) || trailer_pick[c]);
     end
   end
 
@@ -455,7 +531,7 @@ module oc_demod_track_select
         end else if (end_pop[c]) begin
           state_q[c] <= CarrierIdle;
           tail_q[c]  <= end_count_q[c][0];
-        end else if (pick_trailer && pick_carrier == carrier_t'(c)) begin
+        end else if (trailer_pick[c]) begin
           state_q[c] <= CarrierDrain;
         end else if (accept && request_carrier_q == carrier_t'(c)) begin
           step_q[c] <= request_step + StepW'(1);

@@ -14,7 +14,7 @@ module oc_demod_demap
 
   localparam int unsigned Points = 16;
   localparam int unsigned Labels = 4;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 9;
   localparam int unsigned RadiusProductW = RadiusW + 14;
   localparam int unsigned CoordW = RadiusW;
   localparam int unsigned ProductW = SymbolValueW + CoordW + 1;
@@ -214,46 +214,79 @@ module oc_demod_demap
   // ===========================================================================
   // Point metrics
   // ===========================================================================
-  // |z - s|^2 less |z|^2, which every point shares: |s|^2 - 2 (zI sI + zQ sQ)
+  // Points are decoded a stage ahead, beside the products
+  point_t point_q[Points];
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < Points; index++) begin
+      point_q[index] <= point_of(item_q[2].modulation, 4'(index));
+    end
+  end
+
+  // |z - s|^2 less |z|^2, which every point shares: |s|^2 - 2 (zI sI + zQ sQ).
+  // Each point's terms are picked a stage ahead of the sum, and a subtracted
+  // term is added inverted with a carry in, so that the sum is one add.
+  typedef logic signed [ProductW:0] term_t;
+
+  term_t             term_i_q    [Points];
+  term_t             term_q_q    [Points];
+  logic  [NormW-1:0] point_norm_q[Points];
+  logic  [      1:0] carry_q     [Points];
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < Points; index++) begin
+      term_t term_i;
+      term_t term_q;
+      term_i = term_t'(product_i_q[point_q[index].magnitude_i]) <<< 1;
+      term_q = term_t'(product_q_q[point_q[index].magnitude_q]) <<< 1;
+      term_i_q[index]     <= term_i ^ {(ProductW + 1) {!point_q[index].negative_i}};
+      term_q_q[index]     <= term_q ^ {(ProductW + 1) {!point_q[index].negative_q}};
+      point_norm_q[index] <= norm_q[point_q[index].norm];
+      carry_q[index]      <= 2'(!point_q[index].negative_i) + 2'(!point_q[index].negative_q);
+    end
+  end
+
   metric_t metric_q[Points];
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < Points; index++) begin
-      point_t  point;
-      metric_t term_i;
-      metric_t term_q;
-      point  = point_of(item_q[3].modulation, 4'(index));
-      term_i = MetricW'(product_i_q[point.magnitude_i]);
-      term_q = MetricW'(product_q_q[point.magnitude_q]);
-      metric_q[index] <= MetricW'(norm_q[point.norm]) -
-                         ((point.negative_i ? -term_i : term_i) <<< 1) -
-                         ((point.negative_q ? -term_q : term_q) <<< 1);
+      metric_q[index] <= MetricW'(point_norm_q[index]) + MetricW'(term_i_q[index])
+                       + MetricW'(term_q_q[index]) + MetricW'(carry_q[index]);
     end
   end
 
   // ===========================================================================
   // Minima per label bit
   // ===========================================================================
-  // Four minima of two points each per side, then the last two levels
-  metric_t pair_q[Labels][2][4];
-
+  // One level of the minimum tree per stage, eight points per side, then the
+  // difference
   function automatic metric_t lower(input metric_t a, input metric_t b);
     return (b < a) ? b : a;
   endfunction
+
+  // Index of the point n (0 to 7) among those with label bit b, index bit
+  // 3 - b, set to side
+  function automatic logic [3:0] side_point(input int b, input int side, input int n);
+    int low;
+    low = (1 << (3 - b)) - 1;
+    return 4'(((n & ~low) << 1) | (side << (3 - b)) | (n & low));
+  endfunction
+
+  metric_t pair_q[Labels][2] [4];
+  metric_t quad_q[Labels][2] [2];
+  metric_t best_q[Labels][2];
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < Labels; b++) begin
       for (int side = 0; side < 2; side++) begin
         for (int n = 0; n < 4; n++) begin
-          int         low;
-          logic [3:0] first;
-          logic [3:0] second;
-          // Indices with label bit b, index bit 3 - b, set to side
-          low    = (1 << (3 - b)) - 1;
-          first  = 4'((((2 * n) & ~low) << 1) | (side << (3 - b)) | ((2 * n) & low));
-          second = 4'((((2 * n + 1) & ~low) << 1) | (side << (3 - b)) | ((2 * n + 1) & low));
-          pair_q[b][side][n] <= lower(metric_q[first], metric_q[second]);
+          pair_q[b][side][n] <=
+              lower(metric_q[side_point(b, side, 2*n)], metric_q[side_point(b, side, 2*n+1)]);
         end
+        for (int n = 0; n < 2; n++) begin
+          quad_q[b][side][n] <= lower(pair_q[b][side][2*n], pair_q[b][side][2*n+1]);
+        end
+        best_q[b][side] <= lower(quad_q[b][side][0], quad_q[b][side][1]);
       end
     end
   end
@@ -262,13 +295,7 @@ module oc_demod_demap
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < Labels; b++) begin
-      metric_t best0;
-      metric_t best1;
-      best0 =
-          lower(lower(pair_q[b][0][0], pair_q[b][0][1]), lower(pair_q[b][0][2], pair_q[b][0][3]));
-      best1 =
-          lower(lower(pair_q[b][1][0], pair_q[b][1][1]), lower(pair_q[b][1][2], pair_q[b][1][3]));
-      llr_raw_q[b] <= LlrRawW'(best1) - LlrRawW'(best0);
+      llr_raw_q[b] <= LlrRawW'(best_q[b][1]) - LlrRawW'(best_q[b][0]);
     end
   end
 

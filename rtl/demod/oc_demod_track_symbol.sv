@@ -94,6 +94,22 @@ module oc_demod_track_symbol
     return taps;
   endfunction
 
+  // sat_12((x + 2^(s-1)) >>> s), with the rounding taken after the shift:
+  // t = floor(2x / 2^s), and the result is floor((t + 1) / 2), so that no
+  // wide add comes before the shifter.
+  function automatic value_t normalize(input logic signed [GainProductW-1:0] x,
+                                       input logic [GainShiftW-1:0] shift);
+    logic signed [GainProductW:0] t;
+    t = $signed({x, 1'b0}) >>> shift;
+    if (t >= (GainProductW + 1)'(4095)) begin
+      return value_t'(12'sd2047);
+    end
+    if (t <= -(GainProductW + 1)'(4098)) begin
+      return value_t'(-12'sd2048);
+    end
+    return value_t'(t[12:1] + 12'(t[0]));
+  endfunction
+
   function automatic value_t saturate(input logic signed [33:0] value);
     if (value > 34'sd2047) begin
       return value_t'(12'sd2047);
@@ -248,7 +264,6 @@ module oc_demod_track_symbol
   // ===========================================================================
   // Normalization and NCO table
   // ===========================================================================
-  logic signed [     33:0] round_term;
   value_t                  norm_i_q;
   value_t                  norm_q_q;
   logic        [      9:0] nco_index;
@@ -258,9 +273,6 @@ module oc_demod_track_symbol
   logic signed [TrigW-1:0] sine;
   logic signed [TrigW-1:0] cosine_q;
   logic signed [TrigW-1:0] sine_q;
-
-  assign round_term = (slot_q[5].burst.gain_shift == '0) ? '0 :
-                      (34'sd1 <<< (slot_q[5].burst.gain_shift - GainShiftW'(1)));
 
   assign nco_step = valid_q[5] && (slot_q[5].kind == SlotStep) && (slot_q[5].step[StepW-1:6] != 0);
   assign nco_load = valid_q[5] && (slot_q[5].kind == SlotHeader);
@@ -295,8 +307,8 @@ module oc_demod_track_symbol
   end
 
   always_ff @(posedge clk) begin
-    norm_i_q  <= saturate((34'(scaled_i_q) + round_term) >>> slot_q[5].burst.gain_shift);
-    norm_q_q  <= saturate((34'(scaled_q_q) + round_term) >>> slot_q[5].burst.gain_shift);
+    norm_i_q  <= normalize(scaled_i_q, slot_q[5].burst.gain_shift);
+    norm_q_q  <= normalize(scaled_q_q, slot_q[5].burst.gain_shift);
     cosine_q  <= cosine;
     sine_q    <= sine;
     slot_q[6] <= slot_q[5];

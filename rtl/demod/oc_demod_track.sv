@@ -37,6 +37,7 @@ module oc_demod_track
   logic        [  CarrierW-1:0] nco_carrier;
   logic        [    PhaseW-1:0] nco_load_phase;
   logic signed [    AngleW-1:0] nco_load_freq;
+  logic        [  CarrierW-1:0] nco_read_carrier;
   logic        [    PhaseW-1:0] nco_phase;
 
   logic        [  CarrierW-1:0] esn0_read_carrier;
@@ -87,37 +88,38 @@ module oc_demod_track
   // Symbol datapath
   // ===========================================================================
   oc_demod_track_symbol u_symbol (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pilot         (cfg.cfg.pilot),
-      .read_valid    (read_valid),
-      .read_carrier  (read_carrier),
-      .slot_valid    (slot_valid),
-      .slot_kind     (slot_kind),
-      .slot_carrier  (slot_carrier),
-      .slot_step     (slot_step),
-      .slot_status   (slot_status),
-      .slot_take     (slot_take),
-      .slot_burst    (slot_burst),
-      .slot_estimate (slot_estimate),
-      .slot_searched (slot_searched),
-      .ring_data     (ring.data),
-      .nco_step      (nco_step),
-      .nco_load      (nco_load),
-      .nco_carrier   (nco_carrier),
-      .nco_load_phase(nco_load_phase),
-      .nco_load_freq (nco_load_freq),
-      .nco_phase     (nco_phase),
-      .esn0_carrier  (esn0_read_carrier),
-      .esn0_value    (esn0_value),
-      .block_valid   (block_valid),
-      .block_carrier (block_carrier),
-      .block_i       (block_i),
-      .block_q       (block_q),
-      .block_last    (block_last),
-      .block_signal  (block_signal),
-      .block_power   (block_power),
-      .stream        (stream)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pilot           (cfg.cfg.pilot),
+      .read_valid      (read_valid),
+      .read_carrier    (read_carrier),
+      .slot_valid      (slot_valid),
+      .slot_kind       (slot_kind),
+      .slot_carrier    (slot_carrier),
+      .slot_step       (slot_step),
+      .slot_status     (slot_status),
+      .slot_take       (slot_take),
+      .slot_burst      (slot_burst),
+      .slot_estimate   (slot_estimate),
+      .slot_searched   (slot_searched),
+      .ring_data       (ring.data),
+      .nco_step        (nco_step),
+      .nco_load        (nco_load),
+      .nco_carrier     (nco_carrier),
+      .nco_load_phase  (nco_load_phase),
+      .nco_load_freq   (nco_load_freq),
+      .nco_read_carrier(nco_read_carrier),
+      .nco_phase       (nco_phase),
+      .esn0_carrier    (esn0_read_carrier),
+      .esn0_value      (esn0_value),
+      .block_valid     (block_valid),
+      .block_carrier   (block_carrier),
+      .block_i         (block_i),
+      .block_q         (block_q),
+      .block_last      (block_last),
+      .block_signal    (block_signal),
+      .block_power     (block_power),
+      .stream          (stream)
   );
 
   // ===========================================================================
@@ -133,6 +135,7 @@ module oc_demod_track
       .nco_carrier      (nco_carrier),
       .nco_load_phase   (nco_load_phase),
       .nco_load_freq    (nco_load_freq),
+      .nco_read_carrier (nco_read_carrier),
       .nco_phase        (nco_phase),
       .block_valid      (block_valid),
       .block_carrier    (block_carrier),

@@ -16,6 +16,7 @@ module oc_demod_track_loop
     input  logic        [  CarrierW-1:0] nco_carrier,
     input  logic        [    PhaseW-1:0] nco_load_phase,
     input  logic signed [    AngleW-1:0] nco_load_freq,
+    input  logic        [  CarrierW-1:0] nco_read_carrier,
     output logic        [    PhaseW-1:0] nco_phase,
     // Pilot block sums
     input  logic                         block_valid,
@@ -109,7 +110,7 @@ module oc_demod_track_loop
   logic signed [  CorrectionW:0] freq_sum;
   logic signed [      FreqW-1:0] freq_next;
 
-  assign nco_phase  = phase_q[nco_carrier];
+  assign nco_phase  = phase_q[nco_read_carrier];
   assign error      = {angle, 4'd0};
   assign phase_step = error >>> kp;
   assign freq_step  = error >>> ki;

@@ -31,6 +31,7 @@ module oc_demod_track_symbol
     output logic                     [  CarrierW-1:0] nco_carrier,
     output logic                     [    PhaseW-1:0] nco_load_phase,
     output logic signed              [    AngleW-1:0] nco_load_freq,
+    output logic                     [  CarrierW-1:0] nco_read_carrier,
     input  logic                     [    PhaseW-1:0] nco_phase,
     // Es/N0 of the trailer
     output logic                     [  CarrierW-1:0] esn0_carrier,
@@ -250,15 +251,24 @@ module oc_demod_track_symbol
   end
 
   // ===========================================================================
-  // Gain
+  // Gain and NCO index
   // ===========================================================================
+  // The carrier's phase is read a stage ahead of its step. No other item of
+  // the carrier steps or loads its NCO in between, since a carrier's steps
+  // are picked at least three cycles apart and the loop updates only held
+  // carriers.
   logic signed [GainProductW-1:0] scaled_i_q;
   logic signed [GainProductW-1:0] scaled_q_q;
+  logic        [             9:0] nco_index_q;
+
+  assign nco_read_carrier = slot_q[4].carrier;
 
   always_ff @(posedge clk) begin
-    scaled_i_q <= interp_i_q * $signed({1'b0, slot_q[4].burst.gain});
-    scaled_q_q <= interp_q_q * $signed({1'b0, slot_q[4].burst.gain});
-    slot_q[5]  <= slot_q[4];
+    scaled_i_q  <= interp_i_q * $signed({1'b0, slot_q[4].burst.gain});
+    scaled_q_q  <= interp_q_q * $signed({1'b0, slot_q[4].burst.gain});
+    // (P + 512) >> 10
+    nco_index_q <= nco_phase[PhaseW-1:PhaseW-10] + 10'(nco_phase[PhaseW-11]);
+    slot_q[5]   <= slot_q[4];
   end
 
   // ===========================================================================
@@ -266,7 +276,6 @@ module oc_demod_track_symbol
   // ===========================================================================
   value_t                  norm_i_q;
   value_t                  norm_q_q;
-  logic        [      9:0] nco_index;
   logic        [     10:0] rising;
   logic        [     10:0] falling;
   logic signed [TrigW-1:0] cosine;
@@ -280,13 +289,11 @@ module oc_demod_track_symbol
   assign nco_load_phase = slot_q[5].load_phase;
   assign nco_load_freq = slot_q[5].load_freq;
 
-  // (P + 512) >> 10
-  assign nco_index = nco_phase[PhaseW-1:PhaseW-10] + 10'(nco_phase[PhaseW-11]);
-  assign rising = nco_quarter({1'b0, nco_index[7:0]});
-  assign falling = nco_quarter(9'd256 - {1'b0, nco_index[7:0]});
+  assign rising = nco_quarter({1'b0, nco_index_q[7:0]});
+  assign falling = nco_quarter(9'd256 - {1'b0, nco_index_q[7:0]});
 
   always_comb begin
-    case (nco_index[9:8])
+    case (nco_index_q[9:8])
       2'd0: begin
         cosine = TrigW'(falling);
         sine   = TrigW'(rising);

@@ -47,7 +47,7 @@ module oc_demod_track_symbol
            oc_demod_stream_if.source                  stream
 );
 
-  localparam int unsigned Stages = 9;
+  localparam int unsigned Stages = 10;
   localparam int unsigned SampleProductW = SampleW + TapW;
   localparam int unsigned GainProductW = InterpW + GainW + 1;
   localparam int unsigned TrigProductW = 2 * TrigW;
@@ -215,12 +215,25 @@ module oc_demod_track_symbol
     end
   end
 
+  // The samples are registered ahead of the taps' products, because the
+  // ring's read data arrives late in the cycle.
+  sample_t              sample_i_q  [4];
+  sample_t              sample_q_q  [4];
+  logic    [4*TapW-1:0] taps_held_q;
+
+  always_ff @(posedge clk) begin
+    sample_i_q  <= sample_i;
+    sample_q_q  <= sample_q;
+    taps_held_q <= taps_q;
+    slot_q[3]   <= slot_q[2];
+  end
+
   always_ff @(posedge clk) begin
     for (int tap = 0; tap < 4; tap++) begin
-      product_i_q[tap] <= sample_i[tap] * tap_t'(taps_q[(3-tap)*TapW+:TapW]);
-      product_q_q[tap] <= sample_q[tap] * tap_t'(taps_q[(3-tap)*TapW+:TapW]);
+      product_i_q[tap] <= sample_i_q[tap] * tap_t'(taps_held_q[(3-tap)*TapW+:TapW]);
+      product_q_q[tap] <= sample_q_q[tap] * tap_t'(taps_held_q[(3-tap)*TapW+:TapW]);
     end
-    slot_q[3] <= slot_q[2];
+    slot_q[4] <= slot_q[3];
   end
 
   assign state_we = valid_q[2] && ((slot_q[2].kind == SlotStep) || (slot_q[2].kind == SlotHeader));
@@ -247,7 +260,7 @@ module oc_demod_track_symbol
   always_ff @(posedge clk) begin
     interp_i_q <= InterpW'(interp_sum_i >>> 8);
     interp_q_q <= InterpW'(interp_sum_q >>> 8);
-    slot_q[4]  <= slot_q[3];
+    slot_q[5]  <= slot_q[4];
   end
 
   // ===========================================================================
@@ -261,14 +274,14 @@ module oc_demod_track_symbol
   logic signed [GainProductW-1:0] scaled_q_q;
   logic        [             9:0] nco_index_q;
 
-  assign nco_read_carrier = slot_q[4].carrier;
+  assign nco_read_carrier = slot_q[5].carrier;
 
   always_ff @(posedge clk) begin
-    scaled_i_q  <= interp_i_q * $signed({1'b0, slot_q[4].burst.gain});
-    scaled_q_q  <= interp_q_q * $signed({1'b0, slot_q[4].burst.gain});
+    scaled_i_q  <= interp_i_q * $signed({1'b0, slot_q[5].burst.gain});
+    scaled_q_q  <= interp_q_q * $signed({1'b0, slot_q[5].burst.gain});
     // (P + 512) >> 10
     nco_index_q <= nco_phase[PhaseW-1:PhaseW-10] + 10'(nco_phase[PhaseW-11]);
-    slot_q[5]   <= slot_q[4];
+    slot_q[6]   <= slot_q[5];
   end
 
   // ===========================================================================
@@ -283,11 +296,11 @@ module oc_demod_track_symbol
   logic signed [TrigW-1:0] cosine_q;
   logic signed [TrigW-1:0] sine_q;
 
-  assign nco_step = valid_q[5] && (slot_q[5].kind == SlotStep) && (slot_q[5].step[StepW-1:6] != 0);
-  assign nco_load = valid_q[5] && (slot_q[5].kind == SlotHeader);
-  assign nco_carrier = slot_q[5].carrier;
-  assign nco_load_phase = slot_q[5].load_phase;
-  assign nco_load_freq = slot_q[5].load_freq;
+  assign nco_step = valid_q[6] && (slot_q[6].kind == SlotStep) && (slot_q[6].step[StepW-1:6] != 0);
+  assign nco_load = valid_q[6] && (slot_q[6].kind == SlotHeader);
+  assign nco_carrier = slot_q[6].carrier;
+  assign nco_load_phase = slot_q[6].load_phase;
+  assign nco_load_freq = slot_q[6].load_freq;
 
   assign rising = nco_quarter({1'b0, nco_index_q[7:0]});
   assign falling = nco_quarter(9'd256 - {1'b0, nco_index_q[7:0]});
@@ -314,11 +327,11 @@ module oc_demod_track_symbol
   end
 
   always_ff @(posedge clk) begin
-    norm_i_q  <= normalize(scaled_i_q, slot_q[5].burst.gain_shift);
-    norm_q_q  <= normalize(scaled_q_q, slot_q[5].burst.gain_shift);
+    norm_i_q  <= normalize(scaled_i_q, slot_q[6].burst.gain_shift);
+    norm_q_q  <= normalize(scaled_q_q, slot_q[6].burst.gain_shift);
     cosine_q  <= cosine;
     sine_q    <= sine;
-    slot_q[6] <= slot_q[5];
+    slot_q[7] <= slot_q[6];
   end
 
   // ===========================================================================
@@ -336,13 +349,13 @@ module oc_demod_track_symbol
     qs_q      <= norm_q_q * sine_q;
     qc_q      <= norm_q_q * cosine_q;
     is_q      <= norm_i_q * sine_q;
-    slot_q[7] <= slot_q[6];
+    slot_q[8] <= slot_q[7];
   end
 
   always_ff @(posedge clk) begin
     z_i_q     <= saturate((34'(ic_q) + 34'(qs_q) + 34'sd1024) >>> 11);
     z_q_q     <= saturate((34'(qc_q) - 34'(is_q) + 34'sd1024) >>> 11);
-    slot_q[8] <= slot_q[7];
+    slot_q[9] <= slot_q[8];
   end
 
   // ===========================================================================
@@ -368,16 +381,16 @@ module oc_demod_track_symbol
       .Width($bits(pilot_state_t))
   ) u_pilot_state (
       .clk  (clk),
-      .re   (valid_q[7] && step_is_pilot(slot_q[7].step) && (slot_q[7].kind == SlotStep)),
-      .raddr(slot_q[7].carrier),
+      .re   (valid_q[8] && step_is_pilot(slot_q[8].step) && (slot_q[8].kind == SlotStep)),
+      .raddr(slot_q[8].carrier),
       .rdata(sums_rdata),
       .we   (sums_we),
       .waddr(slot_q[Stages].carrier),
       .wdata(sums_wdata)
   );
 
-  assign pilot_i_negative = pilot[2*slot_q[8].step[2:0]];
-  assign pilot_q_negative = pilot[2*slot_q[8].step[2:0]+1];
+  assign pilot_i_negative = pilot[2*slot_q[9].step[2:0]];
+  assign pilot_q_negative = pilot[2*slot_q[9].step[2:0]+1];
 
   assign square_i = z_i_q * z_i_q;
   assign square_q = z_q_q * z_q_q;
@@ -399,18 +412,18 @@ module oc_demod_track_symbol
     square_i_q     <= square_i;
     square_q_q     <= square_q;
     sums_q         <= sums_rdata;
-    slot_q[Stages] <= slot_q[8];
+    slot_q[Stages] <= slot_q[9];
   end
 
-  assign esn0_carrier = slot_q[8].carrier;
+  assign esn0_carrier = slot_q[9].carrier;
 
   // Items leave from registers, one per cycle
   logic item_valid;
 
   always_comb begin
     item_valid = 1'b0;
-    case (slot_q[8].kind)
-      SlotStep: item_valid = step_is_data(slot_q[8].step);
+    case (slot_q[9].kind)
+      SlotStep: item_valid = step_is_data(slot_q[9].step);
       default:  item_valid = 1'b1;
     endcase
   end
@@ -419,33 +432,33 @@ module oc_demod_track_symbol
     if (!rst_n) begin
       stream.valid <= 1'b0;
     end else begin
-      stream.valid <= valid_q[8] && item_valid;
+      stream.valid <= valid_q[9] && item_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stream.carrier  <= slot_q[8].carrier;
+    stream.carrier  <= slot_q[9].carrier;
     stream.symbol_i <= z_i_q;
     stream.symbol_q <= z_q_q;
-    stream.symbol   <= step_data(slot_q[8].step);
-    stream.bank     <= slot_q[8].burst.bank;
-    stream.modcod   <= slot_q[8].burst.modcod;
-    stream.tid      <= slot_q[8].burst.tid;
-    stream.class_id <= slot_q[8].burst.class_id;
-    stream.status   <= slot_q[8].status;
-    stream.esn0     <= (slot_q[8].status == StatusOk) ? esn0_value : '0;
-    case (slot_q[8].kind)
+    stream.symbol   <= step_data(slot_q[9].step);
+    stream.bank     <= slot_q[9].burst.bank;
+    stream.modcod   <= slot_q[9].burst.modcod;
+    stream.tid      <= slot_q[9].burst.tid;
+    stream.class_id <= slot_q[9].burst.class_id;
+    stream.status   <= slot_q[9].status;
+    stream.esn0     <= (slot_q[9].status == StatusOk) ? esn0_value : '0;
+    case (slot_q[9].kind)
       SlotHeader: begin
         stream.kind <= KindHeader;
-        stream.beat <= slot_q[8].beat;
+        stream.beat <= slot_q[9].beat;
       end
       SlotEstimate: begin
         stream.kind <= KindEstimate;
-        stream.beat <= slot_q[8].beat;
+        stream.beat <= slot_q[9].beat;
       end
       SlotTrailer: begin
         stream.kind <= KindTrailer;
-        stream.beat <= pack_trailer(slot_q[8].status, esn0_value, '0, '0);
+        stream.beat <= pack_trailer(slot_q[9].status, esn0_value, '0, '0);
       end
       default: begin
         stream.kind <= KindLlr;

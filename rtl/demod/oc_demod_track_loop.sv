@@ -101,20 +101,44 @@ module oc_demod_track_loop
   // NCO phase and frequency
   // ===========================================================================
   // The pipeline steps and loads carriers that are not held, and the loop
-  // updates only held ones, so both never write one carrier in a cycle.
-  logic        [     PhaseW-1:0] phase_q    [Carriers];
-  logic signed [      FreqW-1:0] freq_q     [Carriers];
+  // updates only held ones, so both never write one carrier in a cycle. The
+  // error angle and the carrier's frequency are registered before the update,
+  // and the carrier is released in the cycle of the update. A held carrier's
+  // frequency does not change in between. The updated carrier is decoded
+  // before the update.
+  logic        [     PhaseW-1:0] phase_q        [Carriers];
+  logic signed [      FreqW-1:0] freq_q         [Carriers];
   logic signed [CorrectionW-1:0] error;
+  logic                          update_valid;
+  carrier_t                      update_carrier;
+  logic        [   Carriers-1:0] update_here;
   logic signed [CorrectionW-1:0] phase_step;
   logic signed [CorrectionW-1:0] freq_step;
+  logic signed [      FreqW-1:0] freq_held;
   logic signed [  CorrectionW:0] freq_sum;
   logic signed [      FreqW-1:0] freq_next;
 
-  assign nco_phase  = phase_q[nco_read_carrier];
-  assign error      = {angle, 4'd0};
-  assign phase_step = error >>> kp;
-  assign freq_step  = error >>> ki;
-  assign freq_sum   = (CorrectionW + 1)'(freq_q[angle_carrier]) + (CorrectionW + 1)'(freq_step);
+  assign nco_phase = phase_q[nco_read_carrier];
+  assign error     = {angle, 4'd0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+      update_here  <= '0;
+    end else begin
+      update_valid <= angle_valid;
+      update_here  <= angle_valid ? Carriers'(1) << angle_carrier : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_carrier <= angle_carrier;
+    phase_step     <= error >>> kp;
+    freq_step      <= error >>> ki;
+    freq_held      <= freq_q[angle_carrier];
+  end
+
+  assign freq_sum = (CorrectionW + 1)'(freq_held) + (CorrectionW + 1)'(freq_step);
 
   always_comb begin
     freq_next = FreqW'(freq_sum);
@@ -132,15 +156,15 @@ module oc_demod_track_loop
         freq_q[c]  <= FreqW'(nco_load_freq);
       end else if (nco_step && nco_carrier == carrier_t'(c)) begin
         phase_q[c] <= phase_q[c] + PhaseW'(freq_q[c]);
-      end else if (angle_valid && angle_carrier == carrier_t'(c)) begin
+      end else if (update_here[c]) begin
         phase_q[c] <= phase_q[c] + PhaseW'(phase_step);
         freq_q[c]  <= freq_next;
       end
     end
   end
 
-  assign release_valid   = angle_valid;
-  assign release_carrier = angle_carrier;
+  assign release_valid   = update_valid;
+  assign release_carrier = update_carrier;
 
   // ===========================================================================
   // Es/N0

@@ -35,7 +35,6 @@ module oc_demod_track_loop
     output logic signed [     Db16W-1:0] esn0_value
 );
 
-  localparam int unsigned SignalW = SignalSumW - 1;
   localparam int unsigned CorrectionW = AngleW + 4;
   localparam int unsigned LogTagW = CarrierW;
 
@@ -169,35 +168,74 @@ module oc_demod_track_loop
   // ===========================================================================
   // Es/N0
   // ===========================================================================
-  logic                   square_valid_q;
-  carrier_t               square_carrier_q;
-  logic     [ PowerW-1:0] signal_power_q;
-  logic     [ PowerW-1:0] total_power_q;
-  logic     [SignalW-1:0] signal_magnitude;
-  logic                   noise_valid_q;
-  carrier_t               noise_carrier_q;
-  logic     [ PowerW-1:0] noise_signal_q;
-  logic     [ PowerW-1:0] noise_power_q;
-  logic     [ PowerW-1:0] noise;
+  // R^2 is built from the signed upper and unsigned lower halves of R, each
+  // product 10 by 10 bits, and joined over two more stages, because a full
+  // multiply does not fit a cycle: R^2 = a^2 2^20 + a b 2^11 + b^2.
+  localparam int unsigned HalfW = SignalSumW / 2;
+  localparam int unsigned HalfProductW = 2 * HalfW;
 
-  assign signal_magnitude = block_signal_q[SignalSumW-1] ? SignalW'(-block_signal_q)
-                                                         : SignalW'(block_signal_q);
+  typedef logic signed [HalfProductW:0] half_product_t;
+
+  logic                           product_valid_q;
+  logic                           part_valid_q;
+  logic                           square_valid_q;
+  logic                           noise_valid_q;
+  carrier_t                       product_carrier_q;
+  carrier_t                       part_carrier_q;
+  carrier_t                       square_carrier_q;
+  carrier_t                       noise_carrier_q;
+  logic signed   [     HalfW-1:0] signal_high;
+  logic signed   [       HalfW:0] signal_low;
+  half_product_t                  high_high_q;
+  half_product_t                  high_low_q;
+  half_product_t                  low_low_q;
+  logic          [HalfProductW:0] part_low_q;
+  half_product_t                  part_high_q;
+  logic          [    PowerW-1:0] product_total_q;
+  logic          [    PowerW-1:0] part_total_q;
+  logic          [    PowerW-1:0] signal_power_q;
+  logic          [    PowerW-1:0] total_power_q;
+  logic          [    PowerW-1:0] noise_signal_q;
+  logic          [    PowerW-1:0] noise_power_q;
+  logic          [    PowerW-1:0] noise;
+
+  assign signal_high = block_signal_q[SignalSumW-1:HalfW];
+  assign signal_low  = {1'b0, block_signal_q[HalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      square_valid_q <= 1'b0;
-      noise_valid_q  <= 1'b0;
+      product_valid_q <= 1'b0;
+      part_valid_q    <= 1'b0;
+      square_valid_q  <= 1'b0;
+      noise_valid_q   <= 1'b0;
     end else begin
-      square_valid_q <= power_valid_q;
-      noise_valid_q  <= square_valid_q;
+      product_valid_q <= power_valid_q;
+      part_valid_q    <= product_valid_q;
+      square_valid_q  <= part_valid_q;
+      noise_valid_q   <= square_valid_q;
     end
   end
 
   // 224 Q2 is Q2 * 256 - Q2 * 32
   always_ff @(posedge clk) begin
-    square_carrier_q <= block_carrier_q;
-    signal_power_q   <= PowerW'(signal_magnitude) * PowerW'(signal_magnitude);
-    total_power_q    <= (PowerW'(block_power_q) << 8) - (PowerW'(block_power_q) << 5);
+    product_carrier_q <= block_carrier_q;
+    high_high_q <= signal_high * signal_high;
+    high_low_q <= signal_high * signal_low;
+    low_low_q <= signal_low * signal_low;
+    product_total_q <= (PowerW'(block_power_q) << 8) - (PowerW'(block_power_q) << 5);
+
+    part_carrier_q <= product_carrier_q;
+    part_low_q        <= (HalfProductW + 1)'(low_low_q)
+                       + (HalfProductW + 1)'({high_low_q[HalfW-2:0], (HalfW + 1)'(0)});
+    part_high_q <= high_high_q + (high_low_q >>> (HalfW - 1));
+    part_total_q <= product_total_q;
+
+    square_carrier_q <= part_carrier_q;
+    signal_power_q <= {
+      HalfProductW'(part_high_q + half_product_t'(part_low_q[HalfProductW])),
+      part_low_q[HalfProductW-1:0]
+    };
+    total_power_q <= part_total_q;
   end
 
   // Never negative, as R^2 <= 112 sum q^2 <= 224 Q2

@@ -21,11 +21,11 @@ module oc_demod_uw_div
 );
 
   // mu = sign(N) floor((16 |N| + Q) / (2 Q)) is at most 8, so four quotient
-  // bits are developed, one per stage.
+  // bits are developed, one per two stages.
   localparam int unsigned QuotientBits = 4;
   localparam int unsigned CurveW = MetricW + 2;
   localparam int unsigned RemainderW = MetricW + 5;
-  localparam int unsigned Stages = QuotientBits + 4;
+  localparam int unsigned Stages = 2 * QuotientBits + 4;
 
   typedef logic [CurveW-1:0] curve_t;
   typedef logic [RemainderW-1:0] remainder_t;
@@ -82,25 +82,53 @@ module oc_demod_uw_div
     tag_run[0]   <= tag_2;
   end
 
+  // Each trial subtraction takes two cycles, the lower half and its borrow
+  // first, because one ripple over the whole remainder does not fit a cycle.
+  localparam int unsigned LowW = RemainderW / 2;
+  localparam int unsigned HighW = RemainderW - LowW;
+
   for (genvar step = 0; step < QuotientBits; step++) begin : g_step
     localparam int unsigned Weight = QuotientBits - 1 - step;
 
-    logic [RemainderW:0] trial;
+    remainder_t                    shifted;
+    remainder_t                    held_remainder;
+    logic       [       HighW-1:0] held_shifted;
+    remainder_t                    held_divisor;
+    logic       [          LowW:0] low;
+    logic       [QuotientBits-1:0] held_quotient;
+    logic                          held_negative;
+    logic                          held_edge;
+    logic       [        TagW-1:0] held_tag;
+    logic       [         HighW:0] high;
 
-    assign trial = {1'b0, remainder[step]} - {1'b0, divisor[step] << Weight};
+    assign shifted = remainder_t'(divisor[step] << Weight);
 
     always_ff @(posedge clk) begin
-      if (!trial[RemainderW]) begin
-        remainder[step+1] <= trial[RemainderW-1:0];
-        quotient[step+1]  <= quotient[step] | QuotientBits'(1 << Weight);
+      low            <= {1'b0, remainder[step][LowW-1:0]} - {1'b0, shifted[LowW-1:0]};
+      held_remainder <= remainder[step];
+      held_shifted   <= shifted[RemainderW-1:LowW];
+      held_divisor   <= divisor[step];
+      held_quotient  <= quotient[step];
+      held_negative  <= negative[step];
+      held_edge      <= edge_run[step];
+      held_tag       <= tag_run[step];
+    end
+
+    assign high = {1'b0, held_remainder[RemainderW-1:LowW]}
+                - {1'b0, held_shifted} - (HighW + 1)'(low[LowW]);
+
+    always_ff @(posedge clk) begin
+      if (!high[HighW]) begin
+        remainder[step+1] <= {high[HighW-1:0], low[LowW-1:0]};
+        quotient[step+1]  <= held_quotient | QuotientBits'(1 << Weight);
       end else begin
-        remainder[step+1] <= remainder[step];
-        quotient[step+1]  <= quotient[step];
+        remainder[step+1] <= held_remainder;
+        quotient[step+1]  <= held_quotient;
       end
-      divisor[step+1]  <= divisor[step];
-      negative[step+1] <= negative[step];
-      edge_run[step+1] <= edge_run[step];
-      tag_run[step+1]  <= tag_run[step];
+      divisor[step+1]  <= held_divisor;
+      negative[step+1] <= held_negative;
+      edge_run[step+1] <= held_edge;
+      tag_run[step+1]  <= held_tag;
     end
   end
 

@@ -17,9 +17,6 @@ module oc_demod_uw_scan
     output search_t                     result
 );
 
-  typedef logic [CorrSquareW-1:0] square_t;
-  typedef logic [CorrSquareW:0] segment_power_t;
-  typedef logic [CorrSquareW+1:0] half_power_t;
 
   typedef struct packed {
     logic                  first;
@@ -81,23 +78,61 @@ module oc_demod_uw_scan
   // ---------------------------------------------------------------------------
   // Metric pipeline
   // ---------------------------------------------------------------------------
-  logic                         square_valid;
-  slot_t                        square_slot;
-  square_t                      square        [Segments] [2];
-  logic                         segment_valid;
-  slot_t                        segment_slot;
-  segment_power_t               segment_power [Segments];
-  logic                         half_valid;
-  slot_t                        half_slot;
-  half_power_t                  half_power    [       2];
-  logic                         metric_valid;
-  slot_t                        metric_slot;
-  logic           [MetricW-1:0] metric;
+  // Each square is built from the signed upper and unsigned lower halves of
+  // its value, a^2 = h^2 2^(2H) + h l 2^(H+1) + l^2 with H = CorrW / 2, so
+  // that every product is 9 by 9 bits. The eight squares are summed by
+  // weight, and the weights are joined over two more stages, because a
+  // multiply or a carry over the whole metric does not fit a cycle.
+  localparam int unsigned Squares = 2 * Segments;
+  localparam int unsigned HalfW = CorrW / 2;
+  localparam int unsigned PieceW = 2 * HalfW + 2;
+  localparam int unsigned SumW = PieceW + $clog2(Squares);
+  localparam int unsigned MiddleShift = HalfW + 1;
+  localparam int unsigned HighShift = 2 * HalfW;
+  localparam int unsigned LowJoinW = SumW + 1;
+  localparam int unsigned HighJoinW = MetricW - HighShift;
+
+  typedef logic signed [PieceW-1:0] piece_t;
+  typedef logic signed [SumW-1:0] sum_t;
+
+  typedef struct packed {
+    piece_t high;
+    piece_t middle;
+    piece_t low;
+  } pieces_t;
+
+  function automatic pieces_t pieces(input logic signed [CorrW-1:0] value);
+    logic signed [HalfW-1:0] high;
+    logic signed [  HalfW:0] low;
+    pieces_t                 split;
+    high         = value[CorrW-1:HalfW];
+    low          = {1'b0, value[HalfW-1:0]};
+    split.high   = high * high;
+    split.middle = high * low;
+    split.low    = low * low;
+    return split;
+  endfunction
+
+  logic                   square_valid;
+  slot_t                  square_slot;
+  pieces_t                square       [Squares];
+  logic                   part_valid;
+  slot_t                  part_slot;
+  sum_t                   part_high;
+  sum_t                   part_middle;
+  sum_t                   part_low;
+  logic                   join_valid;
+  slot_t                  join_slot;
+  logic    [LowJoinW-1:0] join_low;
+  sum_t                   join_high;
+  logic                   metric_valid;
+  slot_t                  metric_slot;
+  logic    [ MetricW-1:0] metric;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < Segments; s++) begin
-      square[s][0] <= square_t'(chain[0].corr[s].re * chain[0].corr[s].re);
-      square[s][1] <= square_t'(chain[0].corr[s].im * chain[0].corr[s].im);
+      square[2*s]   <= pieces(chain[0].corr[s].re);
+      square[2*s+1] <= pieces(chain[0].corr[s].im);
     end
     square_slot <= '{
         first: (emit_position == '0),
@@ -108,36 +143,51 @@ module oc_demod_uw_scan
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < Segments; s++) begin
-      segment_power[s] <= segment_power_t'(square[s][0]) + segment_power_t'(square[s][1]);
+    sum_t high;
+    sum_t middle;
+    sum_t low;
+    high   = '0;
+    middle = '0;
+    low    = '0;
+    for (int n = 0; n < Squares; n++) begin
+      high   = high + sum_t'(square[n].high);
+      middle = middle + sum_t'(square[n].middle);
+      low    = low + sum_t'(square[n].low);
     end
-    segment_slot <= square_slot;
+    part_high   <= high;
+    part_middle <= middle;
+    part_low    <= low;
+    part_slot   <= square_slot;
+  end
+
+  // The middle weight is split at the weight of the high one
+  always_ff @(posedge clk) begin
+    join_low  <= LowJoinW'(part_low)
+               + LowJoinW'({part_middle[HighShift-MiddleShift-1:0], MiddleShift'(0)});
+    join_high <= part_high + (part_middle >>> (HighShift - MiddleShift));
+    join_slot <= part_slot;
   end
 
   always_ff @(posedge clk) begin
-    half_power[0] <= half_power_t'(segment_power[0]) + half_power_t'(segment_power[1]);
-    half_power[1] <= half_power_t'(segment_power[2]) + half_power_t'(segment_power[3]);
-    half_slot     <= segment_slot;
-  end
-
-  always_ff @(posedge clk) begin
-    metric      <= MetricW'(half_power[0]) + MetricW'(half_power[1]);
-    metric_slot <= half_slot;
+    metric <= {
+      HighJoinW'(join_high + sum_t'(join_low[LowJoinW-1:HighShift])), join_low[HighShift-1:0]
+    };
+    metric_slot <= join_slot;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      square_valid  <= 1'b0;
-      segment_valid <= 1'b0;
-      half_valid    <= 1'b0;
-      metric_valid  <= 1'b0;
-      result_valid  <= 1'b0;
+      square_valid <= 1'b0;
+      part_valid   <= 1'b0;
+      join_valid   <= 1'b0;
+      metric_valid <= 1'b0;
+      result_valid <= 1'b0;
     end else begin
-      square_valid  <= emitting;
-      segment_valid <= square_valid;
-      half_valid    <= segment_valid;
-      metric_valid  <= half_valid;
-      result_valid  <= metric_valid && metric_slot.last;
+      square_valid <= emitting;
+      part_valid   <= square_valid;
+      join_valid   <= part_valid;
+      metric_valid <= join_valid;
+      result_valid <= metric_valid && metric_slot.last;
     end
   end
 

@@ -31,7 +31,6 @@ module oc_demod_uw_corr
   typedef logic signed [TermW-1:0] term_t;
   typedef logic [SquareW-1:0] square_t;
   typedef logic [PowerW-1:0] power_t;
-  typedef logic [PowerW:0] pair_power_t;
   typedef logic signed [UwIndexW-1:0] uw_index_t;
 
   // Sums and differences of one sample, from which every UW rotation is picked
@@ -130,14 +129,13 @@ module oc_demod_uw_corr
   // ---------------------------------------------------------------------------
   // Terms and UW line
   // ---------------------------------------------------------------------------
-  logic                              term_valid;
-  rotation_t                         rotation   [4];
-  power_t                            term_power [4];
-  pair_power_t                       pair_power [2];
-  tag_t                              term_tag;
-  span_t       [     Pairs-1:0]      span;
-  logic        [LineLength-1:0][1:0] line;
-  logic        [           3:0]      uw_next;
+  logic                            term_valid;
+  rotation_t                       rotation   [4];
+  power_t                          term_power [4];
+  tag_t                            term_tag;
+  span_t     [     Pairs-1:0]      span;
+  logic      [LineLength-1:0][1:0] line;
+  logic      [           3:0]      uw_next;
 
   // UW symbols 2j and 2j + 1 enter the line, two per beat pair
   assign uw_next = uw[4*power_index[4:0]+:4];
@@ -152,9 +150,7 @@ module oc_demod_uw_corr
           term_t'(power_re_sample[sample]) - term_t'(power_im_sample[sample]);
       term_power[sample] <= power[sample];
     end
-    pair_power[0] <= pair_power_t'(power[0]) + pair_power_t'(power[2]);
-    pair_power[1] <= pair_power_t'(power[1]) + pair_power_t'(power[3]);
-    term_tag      <= power_tag;
+    term_tag <= power_tag;
   end
 
   always_ff @(posedge clk) begin
@@ -209,71 +205,69 @@ module oc_demod_uw_corr
     return result;
   endfunction
 
+  localparam int unsigned EnergyLowW = EnergyW / 2;
+  localparam int unsigned EnergyHighW = EnergyW - EnergyLowW;
+
   for (genvar p = 0; p < Candidates; p++) begin : g_candidate
     localparam int unsigned Pair = p / 2;
     localparam int unsigned Parity = p % 2;
 
-    logic        [EnergyW-1:0] energy;
-    corr_t                     early_term;
-    corr_t                     late_term;
-    logic signed [    TermW:0] both_re;
-    logic signed [    TermW:0] both_im;
-    logic        [   PowerW:0] energy_add;
-    span_t                     this_span;
+    logic   [ EnergyLowW-1:0] energy_low;
+    logic   [EnergyHighW-1:0] energy_high;
+    logic   [            1:0] energy_carry;
+    corr_t                    early_term;
+    corr_t                    late_term;
+    power_t                   early_power;
+    power_t                   late_power;
+    span_t                    this_span;
 
-    assign this_span  = span[Pair];
+    assign this_span   = span[Pair];
 
 
-    assign early_term = rotate(rotation[Parity], line[Pair+1]);
-    assign late_term  = rotate(rotation[Parity+2], line[Pair]);
-    assign both_re    = (TermW + 1)'(early_term.re) + (TermW + 1)'(late_term.re);
-    assign both_im    = (TermW + 1)'(early_term.im) + (TermW + 1)'(late_term.im);
+    assign early_term  = rotate(rotation[Parity], line[Pair+1]);
+    assign late_term   = rotate(rotation[Parity+2], line[Pair]);
 
-    always_comb begin
-      unique case ({
-        this_span.valid_early, this_span.valid_late
-      })
-        2'b11:   energy_add = pair_power[Parity];
-        2'b10:   energy_add = (PowerW + 1)'(term_power[Parity]);
-        2'b01:   energy_add = (PowerW + 1)'(term_power[Parity+2]);
-        default: energy_add = '0;
-      endcase
-    end
+    // The sample powers enter the accumulator's add as operands of their own.
+    // The accumulator is kept in two halves, with the lower half's carry added
+    // to the upper half a cycle later, because a carry over the whole width
+    // does not fit the cycle. The energy is the halves with that carry.
+    assign early_power = this_span.valid_early ? term_power[Parity] : '0;
+    assign late_power  = this_span.valid_late ? term_power[Parity+2] : '0;
 
     always_ff @(posedge clk) begin
       if (term_valid) begin
-        energy <= (term_tag.first ? '0 : energy) + EnergyW'(energy_add);
+        logic [EnergyLowW+1:0] low_sum;
+        low_sum = (term_tag.first ? '0 : (EnergyLowW + 2)'(energy_low))
+                + (EnergyLowW + 2)'(early_power[EnergyLowW-1:0])
+                + (EnergyLowW + 2)'(late_power[EnergyLowW-1:0]);
+        energy_low <= low_sum[EnergyLowW-1:0];
+        energy_carry <= low_sum[EnergyLowW+1:EnergyLowW];
+        energy_high  <= (term_tag.first ? '0 : energy_high + EnergyHighW'(energy_carry))
+                      + EnergyHighW'(early_power >> EnergyLowW)
+                      + EnergyHighW'(late_power >> EnergyLowW);
       end
     end
 
-    assign sums[p].energy = energy;
+    assign sums[p].energy = {energy_high + EnergyHighW'(energy_carry), energy_low};
 
+    // Both terms enter the accumulator's add as operands of their own, so
+    // that no add of the two comes first.
     for (genvar s = 0; s < Segments; s++) begin : g_segment
       logic  early_here;
       logic  late_here;
-      corr_t add;
+      corr_t early_add;
+      corr_t late_add;
       corr_t sum;
 
       assign early_here = this_span.valid_early && (this_span.segment_early == 2'(s));
       assign late_here  = this_span.valid_late && (this_span.segment_late == 2'(s));
-
-      always_comb begin
-        if (early_here && late_here) begin
-          add.re = CorrW'(both_re);
-          add.im = CorrW'(both_im);
-        end else if (early_here) begin
-          add = early_term;
-        end else if (late_here) begin
-          add = late_term;
-        end else begin
-          add = '0;
-        end
-      end
+      assign early_add  = early_here ? early_term : '0;
+      assign late_add   = late_here ? late_term : '0;
 
       always_ff @(posedge clk) begin
         if (term_valid) begin
-          sum.re <= (term_tag.first ? '0 : sum.re) + add.re;
-          sum.im <= (term_tag.first ? '0 : sum.im) + add.im;
+          sum.re <= (term_tag.first ? '0 : sum.re) + early_add.re + late_add.re;
+          sum.im <= (term_tag.first ? '0 : sum.im) + early_add.im + late_add.im;
         end
       end
 

@@ -102,6 +102,7 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   logic                beat_valid;
   logic [CarrierW-1:0] beat_carrier;
+  logic [Carriers-1:0] beat_here;
   logic [  SfTagW-1:0] beat_sf;
   logic [ SymbolW-1:0] beat_symbol;
   logic [   BeatW-1:0] beat_data;
@@ -114,9 +115,12 @@ module oc_demod_ingest
     end
   end
 
+  // The carrier is also kept one-hot, so that its state is read through
+  // AND-OR trees and written without a decode in this stage.
   always_ff @(posedge clk) begin
     if (take_valid) begin
       beat_carrier <= take_carrier;
+      beat_here    <= Carriers'(1) << take_carrier;
       beat_sf      <= take_sf;
       beat_symbol  <= take_symbol;
       beat_data    <= take_data;
@@ -139,13 +143,13 @@ module oc_demod_ingest
   logic [Carriers-1:0] region_sent;
   logic [Carriers-1:0] end_sent;
   logic [Carriers-1:0] busy;
-  logic [ StatusW-1:0] status        [Carriers];
-  logic [ WindowW-1:0] latched       [Carriers];
-  logic [  ClassW-1:0] class_of      [Carriers];
-  logic [  SfTagW-1:0] window_sf     [Carriers];
-  logic [ SymbolW-1:0] last_symbol   [Carriers];
-  logic [  CountW-1:0] base          [Carriers];
-  logic [  CountW-1:0] stored        [Carriers];
+  logic [ StatusW-1:0] status           [Carriers];
+  logic [ WindowW-1:0] latched          [Carriers];
+  logic [  ClassW-1:0] class_of         [Carriers];
+  logic [  SfTagW-1:0] window_sf        [Carriers];
+  logic [ SymbolW-1:0] next_symbol      [Carriers];
+  logic [  CountW-1:0] base             [Carriers];
+  logic [  CountW-1:0] stored           [Carriers];
 
   // ---------------------------------------------------------------------------
   // Beat rules
@@ -153,8 +157,7 @@ module oc_demod_ingest
   logic [ OffsetW-1:0] offset;
   logic [ WindowW-1:0] beat_window;
   logic [  CountW-1:0] beat_stored;
-  logic [  CountW-1:0] behind_tail;
-  logic [  CountW-1:0] behind_region;
+  logic [Carriers-1:0] ring_full;
   logic                bad;
   logic                open;
   logic                contiguous;
@@ -163,23 +166,58 @@ module oc_demod_ingest
   logic                gap;
   logic                start;
   logic                store;
-  logic                close_ok;
-  logic                close_overrun;
+  logic                at_region_last;
+  logic                at_window_last;
   logic                lookup_room;
 
+  logic                beat_storing;
+  logic [  SfTagW-1:0] beat_window_sf;
+  logic [ SymbolW-1:0] beat_next_symbol;
+  logic                beat_active;
+  logic                beat_busy;
+
+  always_comb begin
+    beat_window      = '0;
+    beat_stored      = '0;
+    beat_storing     = 1'b0;
+    beat_window_sf   = '0;
+    beat_next_symbol = '0;
+    beat_active      = 1'b0;
+    beat_busy        = 1'b0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (beat_here[c]) begin
+        beat_window      = beat_window | latched[c];
+        beat_stored      = beat_stored | stored[c];
+        beat_storing     = beat_storing | storing[c];
+        beat_window_sf   = beat_window_sf | window_sf[c];
+        beat_next_symbol = beat_next_symbol | next_symbol[c];
+        beat_active      = beat_active | active[c];
+        beat_busy        = beat_busy | busy[c];
+      end
+    end
+  end
+
+  // Whether each carrier's ring is full is worked out for all carriers, and
+  // the beat's carrier picks its bit, so that no subtraction follows the
+  // carrier's state read.
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      logic [CountW-1:0] behind_tail;
+      logic [CountW-1:0] behind_region;
+      behind_tail   = stored[c] - window.tail[c];
+      behind_region = stored[c] - base[c];
+      ring_full[c]  = (behind_tail >= RingFull) || (busy[c] && (behind_region >= RingFull));
+    end
+  end
+
   assign offset = beat_symbol[OffsetW-1:0];
-  assign beat_window = latched[beat_carrier];
-  assign beat_stored = stored[beat_carrier];
-  assign behind_tail = beat_stored - window.tail[beat_carrier];
-  assign behind_region = beat_stored - base[beat_carrier];
 
   assign bad = beat_valid && lookup.info_present && (beat_symbol >= symbol_limit(
       lookup.info_class
   ));
-  assign open = beat_valid && !bad && storing[beat_carrier];
-  assign contiguous    = (beat_sf == window_sf[beat_carrier]) &&
-      (beat_symbol == last_symbol[beat_carrier] + 1'b1);
-  assign full = (behind_tail >= RingFull) || (busy[beat_carrier] && (behind_region >= RingFull));
+  assign open = beat_valid && !bad && beat_storing;
+  assign contiguous = (beat_sf == beat_window_sf) && (beat_symbol == beat_next_symbol);
+  assign full = (beat_here & ring_full) != '0;
 
   assign follow = open && contiguous;
   assign gap = open && !contiguous;
@@ -187,12 +225,12 @@ module oc_demod_ingest
   // A window starts only on a carrier whose previous window and region are
   // finished. A start refused here leaves the record in the burst table,
   // where the bank close sweeps it out with status GAP.
-  assign start         = beat_valid && !bad && lookup.info_present && !active[beat_carrier] &&
-      !busy[beat_carrier] && lookup_room && (offset == WindowStart - OffsetW'(settings.cfg.window));
+  assign start         = beat_valid && !bad && lookup.info_present && !beat_active &&
+      !beat_busy && lookup_room && (offset == WindowStart - OffsetW'(settings.cfg.window));
 
   assign store = (follow || start) && !full;
-  assign close_ok = follow && !full && (offset == WindowLast + OffsetW'(beat_window));
-  assign close_overrun = follow && full;
+  assign at_region_last = offset == RegionLast + OffsetW'(beat_window);
+  assign at_window_last = offset == WindowLast + OffsetW'(beat_window);
 
   // ---------------------------------------------------------------------------
   // Ring write
@@ -385,49 +423,53 @@ module oc_demod_ingest
       end
     end else begin
       for (int c = 0; c < Carriers; c++) begin
-        logic beat_here;
+        logic beat_now;
         logic answer_here;
         logic done_here;
         logic push_here;
         logic close_here;
+        logic full_here;
         logic closing;
 
-        beat_here   = beat_valid && (beat_carrier == CarrierW'(c));
+        // The carrier's own full bit stands for full here, so that the ring
+        // check is not gathered and spread again before the update.
+        beat_now    = beat_valid && beat_here[c];
+        full_here   = ring_full[c];
         answer_here = answer_valid && (answer_carrier == CarrierW'(c));
         done_here   = region.done && (region.done_carrier == CarrierW'(c));
         push_here   = push && (push_carrier == CarrierW'(c));
         close_here  = close && (close_carrier == CarrierW'(c));
-        closing     = beat_here && (gap || close_ok || close_overrun);
+        closing     = beat_now && (gap || (follow && (full_here || at_window_last)));
 
         // Window start
-        if (beat_here && start) begin
+        if (beat_now && start) begin
           active[c]      <= 1'b1;
           hit[c]         <= 1'b0;
-          storing[c]     <= !full;
+          storing[c]     <= !full_here;
           reached[c]     <= 1'b0;
-          ended[c]       <= full;
+          ended[c]       <= full_here;
           region_sent[c] <= 1'b0;
           end_sent[c]    <= 1'b0;
-          status[c]      <= full ? StatusOverrun : StatusOk;
+          status[c]      <= full_here ? StatusOverrun : StatusOk;
           latched[c]     <= settings.cfg.window;
           class_of[c]    <= lookup.info_class;
           window_sf[c]   <= beat_sf;
-          last_symbol[c] <= beat_symbol;
+          next_symbol[c] <= beat_symbol + 1'b1;
           base[c]        <= stored[c];
         end
 
         // Beats of an open window
-        if (beat_here && store) begin
+        if (beat_now && (follow || start) && !full_here) begin
           stored[c]      <= stored[c] + 1'b1;
-          last_symbol[c] <= beat_symbol;
+          next_symbol[c] <= beat_symbol + 1'b1;
         end
-        if (beat_here && follow && !full && (offset == RegionLast + OffsetW'(beat_window))) begin
+        if (beat_now && follow && !full_here && at_region_last) begin
           reached[c] <= 1'b1;
         end
         if (closing) begin
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
-          status[c]  <= gap ? StatusGap : (close_overrun ? StatusOverrun : StatusOk);
+          status[c]  <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
         end else if (done_here && !region.done_detected && storing[c]) begin
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;

@@ -362,32 +362,45 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   // Region and end server
   // ---------------------------------------------------------------------------
+  // The lowest carrier due is served first. Its choice is kept one-hot, from
+  // a prefix of ORs, so that the class and the state updates need no decode.
+  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] due);
+    logic [Carriers-1:0] below;
+    below = due;
+    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
+    return due & ~(below << 1);
+  endfunction
+
+  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
+    logic [CarrierW-1:0] index;
+    index = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (one_hot[c]) begin
+        index = index | CarrierW'(c);
+      end
+    end
+    return index;
+  endfunction
+
   logic [Carriers-1:0] push_due;
   logic [Carriers-1:0] end_due;
+  logic [Carriers-1:0] push_first;
+  logic [Carriers-1:0] close_first;
   logic                push;
   logic [CarrierW-1:0] push_carrier;
   logic                close;
   logic [CarrierW-1:0] close_carrier;
 
-  assign push_due = active & hit & ~region_sent & (reached | ended);
-  assign end_due  = active & hit & ended & ~end_sent;
-
-  always_comb begin
-    push          = 1'b0;
-    push_carrier  = '0;
-    close         = 1'b0;
-    close_carrier = '0;
-    for (int c = Carriers - 1; c >= 0; c--) begin
-      if (push_due[c]) begin
-        push         = 1'b1;
-        push_carrier = CarrierW'(c);
-      end
-      if (end_due[c]) begin
-        close         = 1'b1;
-        close_carrier = CarrierW'(c);
-      end
-    end
-  end
+  assign push_due      = active & hit & ~region_sent & (reached | ended);
+  assign end_due       = active & hit & ended & ~end_sent;
+  assign push_first    = lowest(push_due);
+  assign close_first   = lowest(end_due);
+  assign push          = push_due != '0;
+  assign close         = end_due != '0;
+  assign push_carrier  = index_of(push_first);
+  assign close_carrier = index_of(close_first);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -437,8 +450,8 @@ module oc_demod_ingest
         full_here   = ring_full[c];
         answer_here = answer_valid && (answer_carrier == CarrierW'(c));
         done_here   = region.done && (region.done_carrier == CarrierW'(c));
-        push_here   = push && (push_carrier == CarrierW'(c));
-        close_here  = close && (close_carrier == CarrierW'(c));
+        push_here   = push_first[c];
+        close_here  = close_first[c];
         closing     = beat_now && (gap || (follow && (full_here || at_window_last)));
 
         // Window start
@@ -552,7 +565,14 @@ module oc_demod_ingest
   logic [CarrierW-1:0] next_carrier[Carriers];
   logic [ClassW-1:0] push_class;
 
-  assign push_class = class_of[push_carrier];
+  always_comb begin
+    push_class = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (push_first[c]) begin
+        push_class = push_class | class_of[c];
+      end
+    end
+  end
 
   always_comb begin
     pop_any   = 1'b0;

@@ -224,7 +224,12 @@ module oc_demod_ingest
 
   // A window starts only on a carrier whose previous window and region are
   // finished. A start refused here leaves the record in the burst table,
-  // where the bank close sweeps it out with status GAP.
+  // where the bank close sweeps it out with status GAP. A source without
+  // skipped indices never meets the refusal, because a carrier's windows are
+  // at least 47 beats (1,175 cycles) apart, an end leaves within 64 cycles of
+  // the window's last beat, and a region queued 900 beats before the next
+  // start waits for at most about 64 regions of 40 cycles. A run of skipped
+  // indices that ends on the next window's first beat does meet it.
   assign start         = beat_valid && !bad && lookup.info_present && !beat_active &&
       !beat_busy && lookup_room && (offset == WindowStart - OffsetW'(settings.cfg.window));
 
@@ -629,6 +634,9 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   // Region output
   // ---------------------------------------------------------------------------
+  logic   [StatusW-1:0] region_status;
+  burst_t               region_burst;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       region.valid <= 1'b0;
@@ -645,10 +653,20 @@ module oc_demod_ingest
       region.base    <= base[pop_carrier];
       region.window  <= latched[pop_carrier];
       region.skip    <= !reached[pop_carrier];
+      region_status  <= status[pop_carrier];
     end
   end
 
-  assign region.burst = stored_burst;
+  // A skipped burst is settled by its window's end (GAP or OVERRUN), and the
+  // pipeline writes its header and trailer with the status of its entry
+  always_comb begin
+    region_burst = stored_burst;
+    if (region.skip) begin
+      region_burst.status = region_status;
+    end
+  end
+
+  assign region.burst = region_burst;
 
   // ---------------------------------------------------------------------------
   // Events

@@ -86,6 +86,9 @@ module oc_demod_plan
   logic [Carriers-1:0]              lws_valid;
   logic [Carriers-1:0][SfTagW-1:0]  lws_sf;
   logic [Carriers-1:0][ SlotW-1:0]  lws_slot;
+  logic                             held_lws_valid;
+  logic               [SfTagW-1:0]  held_lws_sf;
+  logic               [PlaceW-1:0]  held_lws_start;
   logic                             list_lws_valid;
   logic               [SfTagW-1:0]  list_lws_sf;
   logic               [PlaceW-1:0]  list_lws_start;
@@ -302,7 +305,7 @@ module oc_demod_plan
   // Worst lookup latency: a request taken in cycle t is answered in cycle
   // t + 5, always, because lookups have the bank port first: t + 1 finds the
   // bank, t + 2 reads the carrier's list state, t + 3 reads the entry, t + 4
-  // takes the entry (and clears it in the bank), t + 5 answers. req_ready is
+  // takes the entry (and clears the slot in the bank), t + 5 answers. req_ready is
   // low in the cycle after a request is taken, so that the clearing write of
   // one lookup never meets the read of the next, and while the NO_EPOCH queue
   // could not take the side bursts of the lookups in flight.
@@ -492,16 +495,37 @@ module oc_demod_plan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      list_lws_valid <= 1'b0;
+      held_lws_valid <= 1'b0;
     end else begin
-      list_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
+      held_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    list_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
-    list_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
+    held_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
+    held_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
                                : PlaceW'(next_lws_slot) << list_busy_class;
+  end
+
+  // A request on offer counts already: the ingest offers it from the cycle
+  // after the window's first beat, and a record taken from then on comes
+  // after the window start. The requests of one carrier come in slot order,
+  // so the one on offer is the latest. Its select and values come from
+  // registers, ahead of the list beat.
+  logic offer_here;
+
+  assign offer_here = lookup.req_valid && (lookup.req_carrier == list_carrier);
+
+  always_comb begin
+    if (offer_here) begin
+      list_lws_valid = 1'b1;
+      list_lws_sf    = lookup.req_sf;
+      list_lws_start = PlaceW'(lookup.req_slot) << list_busy_class;
+    end else begin
+      list_lws_valid = held_lws_valid;
+      list_lws_sf    = held_lws_sf;
+      list_lws_start = held_lws_start;
+    end
   end
 
   // NO_EPOCH records leave as side bursts; the lookup answers no hit.
@@ -544,6 +568,8 @@ module oc_demod_plan
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       port_lookup_rd[b] = l3_valid && l3_readable && (l3_bank == BankW'(b));
+      // Every slot looked up is cleared, a record or not, so that the read
+      // data never reaches the port arbitration (and s_list_tready).
       port_lookup_wr[b] = l4_valid && l4_readable && (l4_bank == BankW'(b));
       port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b))
                        && !port_lookup_rd[b] && !port_lookup_wr[b];

@@ -24,7 +24,7 @@ module oc_demod_track_loop
     input  logic signed [    AngleW-1:0] block_i,
     input  logic signed [    AngleW-1:0] block_q,
     input  logic                         block_last,
-    input  logic signed [SignalSumW-1:0] block_signal,
+    input  logic        [SquareSumW-1:0] block_squares,
     input  logic        [ PowerSumW-1:0] block_power,
     // Results
     output logic                         release_valid,
@@ -36,6 +36,7 @@ module oc_demod_track_loop
 );
 
   localparam int unsigned CorrectionW = AngleW + 4;
+  localparam int unsigned DifferenceW = SquareSumW + 1;
   localparam int unsigned LogTagW = CarrierW;
 
   typedef logic [CarrierW-1:0] carrier_t;
@@ -48,7 +49,7 @@ module oc_demod_track_loop
   carrier_t                     block_carrier_q;
   logic signed [    AngleW-1:0] block_i_q;
   logic signed [    AngleW-1:0] block_q_q;
-  logic signed [SignalSumW-1:0] block_signal_q;
+  logic        [SquareSumW-1:0] block_squares_q;
   logic        [ PowerSumW-1:0] block_power_q;
 
   always_ff @(posedge clk) begin
@@ -65,7 +66,7 @@ module oc_demod_track_loop
     block_carrier_q <= block_carrier;
     block_i_q       <= block_i;
     block_q_q       <= block_q;
-    block_signal_q  <= block_signal;
+    block_squares_q <= block_squares;
     block_power_q   <= block_power;
   end
 
@@ -168,83 +169,127 @@ module oc_demod_track_loop
   // ===========================================================================
   // Es/N0
   // ===========================================================================
-  // R^2 is built from the signed upper and unsigned lower halves of R, each
-  // product 10 by 10 bits, and joined over two more stages, because a full
-  // multiply does not fit a cycle: R^2 = a^2 2^20 + a b 2^11 + b^2.
-  localparam int unsigned HalfW = SignalSumW / 2;
+  // Each A^2 is built from the signed upper and unsigned lower halves of A,
+  // each product 8 by 9 bits, and joined over three more stages, because a
+  // full multiply and the sum behind it do not fit a cycle:
+  // A^2 = (a^2 + (a b >>> 7)) 2^16 + b^2 + (a b mod 2^7) 2^9.
+  localparam int unsigned HalfW = AngleW / 2;
   localparam int unsigned HalfProductW = 2 * HalfW;
+  localparam int unsigned UpperW = SquareSumW - HalfProductW;
+  localparam int unsigned LowerW = HalfProductW + 3;
 
   typedef logic signed [HalfProductW:0] half_product_t;
 
-  logic                           product_valid_q;
-  logic                           part_valid_q;
-  logic                           square_valid_q;
-  logic                           noise_valid_q;
-  carrier_t                       product_carrier_q;
-  carrier_t                       part_carrier_q;
-  carrier_t                       square_carrier_q;
-  carrier_t                       noise_carrier_q;
-  logic signed   [     HalfW-1:0] signal_high;
-  logic signed   [       HalfW:0] signal_low;
-  half_product_t                  high_high_q;
-  half_product_t                  high_low_q;
-  half_product_t                  low_low_q;
-  logic          [HalfProductW:0] part_low_q;
-  half_product_t                  part_high_q;
-  logic          [    PowerW-1:0] product_total_q;
-  logic          [    PowerW-1:0] part_total_q;
-  logic          [    PowerW-1:0] signal_power_q;
-  logic          [    PowerW-1:0] total_power_q;
-  logic          [    PowerW-1:0] noise_signal_q;
-  logic          [    PowerW-1:0] noise_power_q;
-  logic          [    PowerW-1:0] noise;
+  logic                             product_valid_q;
+  logic                             part_valid_q;
+  logic                             weight_valid_q;
+  logic                             total_valid_q;
+  logic                             noise_valid_q;
+  carrier_t                         product_carrier_q;
+  carrier_t                         part_carrier_q;
+  carrier_t                         weight_carrier_q;
+  carrier_t                         total_carrier_q;
+  carrier_t                         noise_carrier_q;
+  logic signed   [       HalfW-1:0] upper_i;
+  logic signed   [       HalfW-1:0] upper_q;
+  logic signed   [         HalfW:0] lower_i;
+  logic signed   [         HalfW:0] lower_q;
+  half_product_t                    high_high_i_q;
+  half_product_t                    high_low_i_q;
+  logic          [HalfProductW-1:0] low_low_i_q;
+  half_product_t                    high_high_q_q;
+  half_product_t                    high_low_q_q;
+  logic          [HalfProductW-1:0] low_low_q_q;
+  half_product_t                    part_high_i_q;
+  half_product_t                    part_high_q_q;
+  logic          [  HalfProductW:0] part_low_i_q;
+  logic          [  HalfProductW:0] part_low_q_q;
+  logic          [      UpperW-1:0] weight_high_q;
+  logic          [      LowerW-1:0] weight_low_q;
+  logic          [  SquareSumW-1:0] product_squares_q;
+  logic          [  SquareSumW-1:0] part_squares_q;
+  logic          [   PowerSumW-1:0] product_power_q;
+  logic          [   PowerSumW-1:0] part_power_q;
+  logic          [   PowerSumW-1:0] weight_power_q;
+  logic          [  SquareSumW-1:0] total_squares_q;
+  logic          [   PowerSumW-1:0] total_power_q;
+  logic signed   [ DifferenceW-1:0] signal;
+  logic signed   [ DifferenceW-1:0] noise;
+  logic          [  SquareSumW-1:0] noise_signal_q;
+  logic          [  SquareSumW-1:0] noise_power_q;
 
-  assign signal_high = block_signal_q[SignalSumW-1:HalfW];
-  assign signal_low  = {1'b0, block_signal_q[HalfW-1:0]};
+  assign upper_i = block_i_q[AngleW-1:HalfW];
+  assign upper_q = block_q_q[AngleW-1:HalfW];
+  assign lower_i = {1'b0, block_i_q[HalfW-1:0]};
+  assign lower_q = {1'b0, block_q_q[HalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       product_valid_q <= 1'b0;
       part_valid_q    <= 1'b0;
-      square_valid_q  <= 1'b0;
+      weight_valid_q  <= 1'b0;
+      total_valid_q   <= 1'b0;
       noise_valid_q   <= 1'b0;
     end else begin
       product_valid_q <= power_valid_q;
       part_valid_q    <= product_valid_q;
-      square_valid_q  <= part_valid_q;
-      noise_valid_q   <= square_valid_q;
+      weight_valid_q  <= part_valid_q;
+      total_valid_q   <= weight_valid_q;
+      noise_valid_q   <= total_valid_q;
     end
   end
 
-  // 224 Q2 is Q2 * 256 - Q2 * 32
+  // The last block's square is not in the symbol pipeline's sum yet
   always_ff @(posedge clk) begin
     product_carrier_q <= block_carrier_q;
-    high_high_q <= signal_high * signal_high;
-    high_low_q <= signal_high * signal_low;
-    low_low_q <= signal_low * signal_low;
-    product_total_q <= (PowerW'(block_power_q) << 8) - (PowerW'(block_power_q) << 5);
-
-    part_carrier_q <= product_carrier_q;
-    part_low_q        <= (HalfProductW + 1)'(low_low_q)
-                       + (HalfProductW + 1)'({high_low_q[HalfW-2:0], (HalfW + 1)'(0)});
-    part_high_q <= high_high_q + (high_low_q >>> (HalfW - 1));
-    part_total_q <= product_total_q;
-
-    square_carrier_q <= part_carrier_q;
-    signal_power_q <= {
-      HalfProductW'(part_high_q + half_product_t'(part_low_q[HalfProductW])),
-      part_low_q[HalfProductW-1:0]
-    };
-    total_power_q <= part_total_q;
+    high_high_i_q     <= upper_i * upper_i;
+    high_low_i_q      <= upper_i * lower_i;
+    low_low_i_q       <= block_i_q[HalfW-1:0] * block_i_q[HalfW-1:0];
+    high_high_q_q     <= upper_q * upper_q;
+    high_low_q_q      <= upper_q * lower_q;
+    low_low_q_q       <= block_q_q[HalfW-1:0] * block_q_q[HalfW-1:0];
+    product_squares_q <= block_squares_q;
+    product_power_q   <= block_power_q;
   end
 
-  // Never negative, as R^2 <= 112 sum q^2 <= 224 Q2
-  assign noise = total_power_q - signal_power_q;
+  always_ff @(posedge clk) begin
+    part_carrier_q <= product_carrier_q;
+    part_high_i_q <= high_high_i_q + (high_low_i_q >>> (HalfW - 1));
+    part_high_q_q <= high_high_q_q + (high_low_q_q >>> (HalfW - 1));
+    part_low_i_q   <= (HalfProductW + 1)'(low_low_i_q)
+                    + (HalfProductW + 1)'({high_low_i_q[HalfW-2:0], (HalfW + 1)'(0)});
+    part_low_q_q   <= (HalfProductW + 1)'(low_low_q_q)
+                    + (HalfProductW + 1)'({high_low_q_q[HalfW-2:0], (HalfW + 1)'(0)});
+    part_squares_q <= product_squares_q;
+    part_power_q <= product_power_q;
+  end
+
+  // Both weights take their share of the earlier blocks' sum
+  always_ff @(posedge clk) begin
+    weight_carrier_q <= part_carrier_q;
+    weight_high_q    <= UpperW'(part_high_i_q) + UpperW'(part_high_q_q)
+                      + part_squares_q[SquareSumW-1:HalfProductW];
+    weight_low_q     <= LowerW'(part_low_i_q) + LowerW'(part_low_q_q)
+                      + LowerW'(part_squares_q[HalfProductW-1:0]);
+    weight_power_q <= part_power_q;
+  end
 
   always_ff @(posedge clk) begin
-    noise_carrier_q <= square_carrier_q;
-    noise_signal_q  <= signal_power_q;
-    noise_power_q   <= noise;
+    total_carrier_q <= weight_carrier_q;
+    total_squares_q <= {
+      weight_high_q + UpperW'(weight_low_q[LowerW-1:HalfProductW]), weight_low_q[HalfProductW-1:0]
+    };
+    total_power_q <= weight_power_q;
+  end
+
+  // S - 2 Q2 and 16 Q2 - S, each reaching the log as zero when not positive
+  assign signal = DifferenceW'(total_squares_q) - DifferenceW'({total_power_q, 1'b0});
+  assign noise  = DifferenceW'({total_power_q, 4'b0}) - DifferenceW'(total_squares_q);
+
+  always_ff @(posedge clk) begin
+    noise_carrier_q <= total_carrier_q;
+    noise_signal_q  <= signal[DifferenceW-1] ? '0 : SquareSumW'(signal);
+    noise_power_q   <= noise[DifferenceW-1] ? '0 : SquareSumW'(noise);
   end
 
   logic                      log_valid;
@@ -260,7 +305,7 @@ module oc_demod_track_loop
   logic signed [  Db16W-1:0] esn0_q          [Carriers];
 
   oc_demod_log2db #(
-      .InW (PowerW),
+      .InW (SquareSumW),
       .TagW(LogTagW)
   ) u_signal_log (
       .clk      (clk),
@@ -275,7 +320,7 @@ module oc_demod_track_loop
   );
 
   oc_demod_log2db #(
-      .InW (PowerW),
+      .InW (SquareSumW),
       .TagW(LogTagW)
   ) u_noise_log (
       .clk      (clk),

@@ -33,10 +33,12 @@ module oc_demod_ingest_checker
     input logic [CarrierW-1:0] answer_carrier,
 
     // Lookups
-    input logic [LookupW-1:0] lookup_head,
-    input logic [LookupW-1:0] lookup_issue,
-    input logic [LookupW-1:0] lookup_tail,
-    input logic               rsp_valid,
+    input logic [ LookupW-1:0] lookup_head,
+    input logic [ LookupW-1:0] lookup_issue,
+    input logic [ LookupW-1:0] lookup_tail,
+    input logic                request_take,
+    input logic [CarrierW-1:0] request_carrier,
+    input logic                rsp_valid,
 
     // Region queue
     input logic                push,
@@ -46,6 +48,9 @@ module oc_demod_ingest_checker
     input logic [CarrierW-1:0] pop_carrier,
     input logic                region_valid,
     input logic                region_ready,
+    input logic [CarrierW-1:0] region_carrier,
+    input logic                region_skip,
+    input logic [ StatusW-1:0] region_status,
     input logic [  ClassW-1:0] pop_class,
     input logic                done,
     input logic [CarrierW-1:0] done_carrier,
@@ -188,6 +193,42 @@ module oc_demod_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> lookup_head != lookup_issue)
   else $error("%m: lookup answer without a request");
 
+  // Lookup age from the window's first beat on the port. The start is decided
+  // two stages after the port.
+  localparam int unsigned IntakeStages = 2;
+  localparam int unsigned LookupLimit = 200;
+
+  longint unsigned cycle;
+  longint unsigned start_cycle[Carriers];
+  longint unsigned lookup_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (start) begin
+        start_cycle[lookup_tail[CarrierW-1:0]] <= cycle;
+      end
+    end
+  end
+
+  assign lookup_age = cycle - start_cycle[lookup_issue[CarrierW-1:0]] + IntakeStages;
+
+  a_lookup_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lookup_issue != lookup_tail) |-> request_take || (lookup_age < LookupLimit))
+  else
+    $error(
+        "%m: lookup of carrier %0d still waits %0d cycles after its window's first beat",
+        $sampled(
+            request_carrier
+        ),
+        $sampled(
+            lookup_age
+        )
+    );
+
   // ---------------------------------------------------------------------------
   // Region queue order
   // ---------------------------------------------------------------------------
@@ -241,6 +282,22 @@ module oc_demod_ingest_checker
   else
     $error(
         "%m: region of carrier %0d served ahead of a faster or older one", $sampled(pop_carrier)
+    );
+
+  // A skipped region is never searched, so its entry's status is all that
+  // gives the burst its GAP or OVERRUN header and trailer
+  a_skip_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      region_valid && region_skip |-> region_status inside {StatusGap, StatusOverrun})
+  else
+    $error(
+        "%m: skipped region of carrier %0d leaves with status %0d",
+        $sampled(
+            region_carrier
+        ),
+        $sampled(
+            region_status
+        )
     );
 
   a_queue_served :

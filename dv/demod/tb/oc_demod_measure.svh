@@ -2,6 +2,19 @@
 // oc_demod_measure.svh : burst outcomes against the channel's true values
 // =============================================================================
 
+// One burst group as it left, for the checks of directed tests
+typedef struct {
+  longint      cycle;
+  int unsigned carrier;
+  int unsigned sf;
+  int unsigned start;
+  int unsigned header_status;
+  int unsigned status;
+  int unsigned written;
+  int unsigned dropped;
+  int          timing;
+} oc_demod_outcome_t;
+
 class oc_demod_measure;
 
   oc_demod_channel channel;
@@ -26,6 +39,16 @@ class oc_demod_measure;
   int unsigned     false_detections;
   longint          latency_max;
   int unsigned     latency_count;
+  oc_demod_outcome_t outcomes  [$];
+
+  // Ring occupancy seen from the ports: newest beat taken per carrier against
+  // the oldest tap of each LLR beat as it leaves. UW regions waiting for the
+  // engine and beats the pipeline never reads are not seen here, so the ring
+  // monitor's figure is the one held to the bound.
+  int              newest      [Carriers];
+  logic [7:0]      newest_sf   [Carriers];
+  int              occupancy_max;
+  int              occupancy_carrier;
 
   // Sums by name: count, sum and sum of squares
   longint unsigned count       [string];
@@ -38,10 +61,36 @@ class oc_demod_measure;
 
   function new(oc_demod_channel channel);
     this.channel = channel;
+    clear_open();
   endfunction
 
   function void clear_open();
     foreach (open[c]) open[c] = 1'b0;
+    foreach (newest[c]) newest[c] = -1;
+  endfunction
+
+  function void sample(int unsigned carrier, logic [7:0] sf, int unsigned symbol);
+    newest[carrier]    = symbol;
+    newest_sf[carrier] = sf;
+  endfunction
+
+  function void occupancy(int unsigned carrier, int unsigned symbol);
+    int unsigned data_symbol;
+    int          t0;
+    int          position;
+    int          oldest;
+    int          slot;
+    if (header[carrier][61:59] != 0 || newest[carrier] < 0) return;
+    if (newest_sf[carrier] != header[carrier][29:22]) return;
+    data_symbol = 64 + 64 * (symbol / 56) + 8 + symbol % 56;
+    t0          = sext(32'(estimate[carrier][46:37]), 10) + 512;
+    position    = (t0 >> 4) + 2 * int'(data_symbol);
+    slot        = header[carrier][21:13] >> estimate[carrier][61:59];
+    oldest      = slot * 1024 + ((position - 1) >> 1);
+    if (newest[carrier] - oldest + 1 > occupancy_max) begin
+      occupancy_max     = newest[carrier] - oldest + 1;
+      occupancy_carrier = carrier;
+    end
   endfunction
 
   function void add(string name, real value);
@@ -113,6 +162,7 @@ class oc_demod_measure;
     int unsigned         width;
     burst = truth[carrier];
     llr_count[carrier]++;
+    if (data[41:32] < DataSymbols) occupancy(carrier, data[41:32]);
     if (burst == null || !burst.present) return;
     symbol = data[41:32];
     if (symbol >= DataSymbols) return;
@@ -137,6 +187,9 @@ class oc_demod_measure;
     header_status = header[carrier][61:59];
     status        = data[61:59];
     status_count[status]++;
+    outcomes.push_back('{cycle, carrier, header[carrier][45:22], header[carrier][21:13],
+                         header_status, status, data[36:27], data[46:37],
+                         sext(32'(estimate[carrier][46:37]), 10)});
     burst = truth[carrier];
     if (burst == null) begin
       unmatched++;
@@ -185,6 +238,18 @@ class oc_demod_measure;
   function real ber(string key);
     if (!bits.exists(key) || bits[key] == 0) return -1.0;
     return errors[key] / bits[key];
+  endfunction
+
+  // Outcome of the group of a carrier, superframe and start, if one came out
+  function bit find_outcome(int unsigned carrier, int unsigned sf, int unsigned start,
+                            output oc_demod_outcome_t outcome);
+    foreach (outcomes[i])
+      if (outcomes[i].carrier == carrier && outcomes[i].sf == sf &&
+          outcomes[i].start == start) begin
+        outcome = outcomes[i];
+        return 1'b1;
+      end
+    return 1'b0;
   endfunction
 
   function void print_statuses();

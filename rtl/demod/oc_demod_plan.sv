@@ -86,12 +86,11 @@ module oc_demod_plan
   logic [Carriers-1:0]              lws_valid;
   logic [Carriers-1:0][SfTagW-1:0]  lws_sf;
   logic [Carriers-1:0][ SlotW-1:0]  lws_slot;
-  logic                             held_lws_valid;
-  logic               [SfTagW-1:0]  held_lws_sf;
-  logic               [PlaceW-1:0]  held_lws_start;
   logic                             list_lws_valid;
   logic               [SfTagW-1:0]  list_lws_sf;
   logic               [PlaceW-1:0]  list_lws_start;
+  logic                             offer_here;
+  logic               [PlaceW-1:0]  offer_start;
 
   // ---------------------------------------------------------------------------
   // List intake
@@ -154,6 +153,9 @@ module oc_demod_plan
       .lws_valid    (list_lws_valid),
       .lws_sf       (list_lws_sf),
       .lws_start    (list_lws_start),
+      .offer_valid  (offer_here),
+      .offer_sf     (lookup.req_sf),
+      .offer_start  (offer_start),
       .hdr_take     (hdr_take),
       .ref_take     (ref_take),
       .hdr_new      (hdr_new),
@@ -495,38 +497,24 @@ module oc_demod_plan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_lws_valid <= 1'b0;
+      list_lws_valid <= 1'b0;
     end else begin
-      held_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
+      list_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    held_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
-    held_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
+    list_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
+    list_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
                                : PlaceW'(next_lws_slot) << list_busy_class;
   end
 
   // A request on offer counts already: the ingest offers it from the cycle
   // after the window's first beat, and a record taken from then on comes
   // after the window start. The requests of one carrier come in slot order,
-  // so the one on offer is the latest. Its select and values come from
-  // registers, ahead of the list beat.
-  logic offer_here;
-
-  assign offer_here = lookup.req_valid && (lookup.req_carrier == list_carrier);
-
-  always_comb begin
-    if (offer_here) begin
-      list_lws_valid = 1'b1;
-      list_lws_sf    = lookup.req_sf;
-      list_lws_start = PlaceW'(lookup.req_slot) << list_busy_class;
-    end else begin
-      list_lws_valid = held_lws_valid;
-      list_lws_sf    = held_lws_sf;
-      list_lws_start = held_lws_start;
-    end
-  end
+  // so the one on offer is the latest.
+  assign offer_here  = lookup.req_valid && (lookup.req_carrier == list_carrier);
+  assign offer_start = PlaceW'(lookup.req_slot) << list_busy_class;
 
   // NO_EPOCH records leave as side bursts; the lookup answers no hit.
   logic             ne_valid;

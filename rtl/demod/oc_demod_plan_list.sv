@@ -52,12 +52,16 @@ module oc_demod_plan_list
     input logic [1:0][EpochW-1:0] tag_first,
 
     // Last window start of the carrier of the list in progress (spec 5.3),
-    // its slot in start units of the list's class
+    // its slot in start units of the list's class, as held and as offered
+    // by a lookup request of that carrier
     output logic [CarrierW-1:0] list_carrier,
     output logic [  ClassW-1:0] list_class,
     input  logic                lws_valid,
     input  logic [  SfTagW-1:0] lws_sf,
     input  logic [  PlaceW-1:0] lws_start,
+    input  logic                offer_valid,
+    input  logic [  SfTagW-1:0] offer_sf,
+    input  logic [  PlaceW-1:0] offer_start,
 
     // Header taken: the state to set for the bank and the carrier. ref_take
     // is the header taken into a new bank with a MODCOD bank chosen.
@@ -250,9 +254,10 @@ module oc_demod_plan_list
   logic                rec_kind_ok;
   logic                rec_bad;
   logic                rec_late;
+  logic                held_late;
+  logic                offer_late;
   logic [         8:0] seen_next;
   logic                count_fault;
-  logic [ SfTagW-1:0]  lws_diff;
 
   // Slots are compared in start units, held in registers, so that the beat's
   // start enters the compares as it is. A start that is not a multiple of
@@ -266,9 +271,21 @@ module oc_demod_plan_list
 
   // The window of the slot has started when the carrier had a window start
   // at this slot or later of the list's superframe, or in a later superframe.
-  assign lws_diff    = lws_sf - in_sf[SfTagW-1:0];
-  assign rec_late    = lws_valid && (((lws_diff == '0) && (lws_start >= PlaceW'(beat_start)))
-                                    || ((lws_diff != '0) && !lws_diff[SfTagW-1]));
+  function automatic logic started(input logic [SfTagW-1:0] sf, input logic [PlaceW-1:0] start,
+                                   input logic [SfTagW-1:0] list_sf,
+                                   input logic [StartW-1:0] record_start);
+    logic [SfTagW-1:0] distance;
+    distance = sf - list_sf;
+    return ((distance == '0) && (start >= PlaceW'(record_start)))
+        || ((distance != '0) && !distance[SfTagW-1]);
+  endfunction
+
+  // A request on offer stands for the latest start. Both checks are made
+  // beside each other and the offer picks last, so that the lookup queue's
+  // read stays off the path to tready.
+  assign held_late   = lws_valid && started(lws_sf, lws_start, in_sf[SfTagW-1:0], beat_start);
+  assign offer_late  = started(offer_sf, offer_start, in_sf[SfTagW-1:0], beat_start);
+  assign rec_late    = offer_valid ? offer_late : held_late;
 
   // ---------------------------------------------------------------------------
   // Beat handling

@@ -6,33 +6,34 @@ module oc_demod_track_loop
   import oc_demod_pkg::*;
   import oc_demod_track_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic        [    ShiftW-1:0] kp,
-    input  logic        [    ShiftW-1:0] ki,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [     ShiftW-1:0] kp,
+    input  logic        [     ShiftW-1:0] ki,
     // NCO of the symbol pipeline
-    input  logic                         nco_step,
-    input  logic                         nco_load,
-    input  logic        [  CarrierW-1:0] nco_carrier,
-    input  logic        [    PhaseW-1:0] nco_load_phase,
-    input  logic signed [    AngleW-1:0] nco_load_freq,
-    input  logic        [  CarrierW-1:0] nco_read_carrier,
-    output logic        [    PhaseW-1:0] nco_phase,
+    input  logic                          nco_step,
+    input  logic                          nco_load,
+    input  logic        [   CarrierW-1:0] nco_carrier,
+    input  logic        [     PhaseW-1:0] nco_load_phase,
+    input  logic signed [     AngleW-1:0] nco_load_freq,
+    input  logic        [   CarrierW-1:0] nco_read_carrier,
+    output logic        [     PhaseW-1:0] nco_phase,
     // Pilot block sums
-    input  logic                         block_valid,
-    input  logic        [  CarrierW-1:0] block_carrier,
-    input  logic signed [    AngleW-1:0] block_i,
-    input  logic signed [    AngleW-1:0] block_q,
-    input  logic                         block_last,
-    input  logic        [SquareSumW-1:0] block_squares,
-    input  logic        [ PowerSumW-1:0] block_power,
+    input  logic                          block_valid,
+    input  logic        [   CarrierW-1:0] block_carrier,
+    input  logic signed [     AngleW-1:0] block_i,
+    input  logic signed [     AngleW-1:0] block_q,
+    input  logic                          block_last,
+    input  logic        [ SquareLowW-1:0] block_squares_low,
+    input  logic        [SquareHighW-1:0] block_squares_high,
+    input  logic        [  PowerSumW-1:0] block_power,
     // Results
-    output logic                         release_valid,
-    output logic        [  CarrierW-1:0] release_carrier,
-    output logic                         esn0_valid,
-    output logic        [  CarrierW-1:0] esn0_carrier,
-    input  logic        [  CarrierW-1:0] esn0_read_carrier,
-    output logic signed [     Db16W-1:0] esn0_value
+    output logic                          release_valid,
+    output logic        [   CarrierW-1:0] release_carrier,
+    output logic                          esn0_valid,
+    output logic        [   CarrierW-1:0] esn0_carrier,
+    input  logic        [   CarrierW-1:0] esn0_read_carrier,
+    output logic signed [      Db16W-1:0] esn0_value
 );
 
   localparam int unsigned CorrectionW = AngleW + 4;
@@ -44,13 +45,14 @@ module oc_demod_track_loop
   // ===========================================================================
   // Block input
   // ===========================================================================
-  logic                         block_valid_q;
-  logic                         power_valid_q;
-  carrier_t                     block_carrier_q;
-  logic signed [    AngleW-1:0] block_i_q;
-  logic signed [    AngleW-1:0] block_q_q;
-  logic        [SquareSumW-1:0] block_squares_q;
-  logic        [ PowerSumW-1:0] block_power_q;
+  logic                          block_valid_q;
+  logic                          power_valid_q;
+  carrier_t                      block_carrier_q;
+  logic signed [     AngleW-1:0] block_i_q;
+  logic signed [     AngleW-1:0] block_q_q;
+  logic        [ SquareLowW-1:0] block_squares_low_q;
+  logic        [SquareHighW-1:0] block_squares_high_q;
+  logic        [  PowerSumW-1:0] block_power_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,11 +65,12 @@ module oc_demod_track_loop
   end
 
   always_ff @(posedge clk) begin
-    block_carrier_q <= block_carrier;
-    block_i_q       <= block_i;
-    block_q_q       <= block_q;
-    block_squares_q <= block_squares;
-    block_power_q   <= block_power;
+    block_carrier_q      <= block_carrier;
+    block_i_q            <= block_i;
+    block_q_q            <= block_q;
+    block_squares_low_q  <= block_squares_low;
+    block_squares_high_q <= block_squares_high;
+    block_power_q        <= block_power;
   end
 
   // ===========================================================================
@@ -169,127 +172,110 @@ module oc_demod_track_loop
   // ===========================================================================
   // Es/N0
   // ===========================================================================
-  // Each A^2 is built from the signed upper and unsigned lower halves of A,
-  // each product 8 by 9 bits, and joined over three more stages, because a
-  // full multiply and the sum behind it do not fit a cycle:
-  // A^2 = (a^2 + (a b >>> 7)) 2^16 + b^2 + (a b mod 2^7) 2^9.
-  localparam int unsigned HalfW = AngleW / 2;
-  localparam int unsigned HalfProductW = 2 * HalfW;
-  localparam int unsigned UpperW = SquareSumW - HalfProductW;
-  localparam int unsigned LowerW = HalfProductW + 3;
+  // The last block's A^2 is built from halves and joined over three more
+  // stages with the earlier blocks' sums, because a full multiply and the sum
+  // behind it do not fit a cycle.
+  localparam int unsigned LowerW = SquareLowW + 1;
 
-  typedef logic signed [HalfProductW:0] half_product_t;
-
-  logic                             product_valid_q;
-  logic                             part_valid_q;
-  logic                             weight_valid_q;
-  logic                             total_valid_q;
-  logic                             noise_valid_q;
-  carrier_t                         product_carrier_q;
-  carrier_t                         part_carrier_q;
-  carrier_t                         weight_carrier_q;
-  carrier_t                         total_carrier_q;
-  carrier_t                         noise_carrier_q;
-  logic signed   [       HalfW-1:0] upper_i;
-  logic signed   [       HalfW-1:0] upper_q;
-  logic signed   [         HalfW:0] lower_i;
-  logic signed   [         HalfW:0] lower_q;
-  half_product_t                    high_high_i_q;
-  half_product_t                    high_low_i_q;
-  logic          [HalfProductW-1:0] low_low_i_q;
-  half_product_t                    high_high_q_q;
-  half_product_t                    high_low_q_q;
-  logic          [HalfProductW-1:0] low_low_q_q;
-  half_product_t                    part_high_i_q;
-  half_product_t                    part_high_q_q;
-  logic          [  HalfProductW:0] part_low_i_q;
-  logic          [  HalfProductW:0] part_low_q_q;
-  logic          [      UpperW-1:0] weight_high_q;
-  logic          [      LowerW-1:0] weight_low_q;
-  logic          [  SquareSumW-1:0] product_squares_q;
-  logic          [  SquareSumW-1:0] part_squares_q;
-  logic          [   PowerSumW-1:0] product_power_q;
-  logic          [   PowerSumW-1:0] part_power_q;
-  logic          [   PowerSumW-1:0] weight_power_q;
-  logic          [  SquareSumW-1:0] total_squares_q;
-  logic          [   PowerSumW-1:0] total_power_q;
-  logic signed   [ DifferenceW-1:0] signal;
-  logic signed   [ DifferenceW-1:0] noise;
-  logic          [  SquareSumW-1:0] noise_signal_q;
-  logic          [  SquareSumW-1:0] noise_power_q;
-
-  assign upper_i = block_i_q[AngleW-1:HalfW];
-  assign upper_q = block_q_q[AngleW-1:HalfW];
-  assign lower_i = {1'b0, block_i_q[HalfW-1:0]};
-  assign lower_q = {1'b0, block_q_q[HalfW-1:0]};
+  logic                              product_valid_q;
+  logic                              part_valid_q;
+  logic                              weight_valid_q;
+  logic                              total_valid_q;
+  logic                              difference_valid_q;
+  logic                              noise_valid_q;
+  carrier_t                          product_carrier_q;
+  carrier_t                          part_carrier_q;
+  carrier_t                          weight_carrier_q;
+  carrier_t                          total_carrier_q;
+  carrier_t                          noise_carrier_q;
+  square_parts_t                     product_i_q;
+  square_parts_t                     product_q_q;
+  square_weights_t                   part_i_q;
+  square_weights_t                   part_q_q;
+  logic            [SquareHighW-1:0] weight_high_q;
+  logic            [     LowerW-1:0] weight_low_q;
+  logic            [ SquareLowW-1:0] product_squares_low_q;
+  logic            [SquareHighW-1:0] product_squares_high_q;
+  logic            [ SquareLowW-1:0] part_squares_low_q;
+  logic            [SquareHighW-1:0] part_squares_high_q;
+  logic            [  PowerSumW-1:0] product_power_q;
+  logic            [  PowerSumW-1:0] part_power_q;
+  logic            [  PowerSumW-1:0] weight_power_q;
+  logic            [ SquareSumW-1:0] total_squares_q;
+  logic            [  PowerSumW-1:0] total_power_q;
+  carrier_t                          difference_carrier_q;
+  logic signed     [DifferenceW-1:0] signal_q;
+  logic signed     [DifferenceW-1:0] noise_q;
+  logic            [ SquareSumW-1:0] noise_signal_q;
+  logic            [ SquareSumW-1:0] noise_power_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      product_valid_q <= 1'b0;
-      part_valid_q    <= 1'b0;
-      weight_valid_q  <= 1'b0;
-      total_valid_q   <= 1'b0;
-      noise_valid_q   <= 1'b0;
+      product_valid_q    <= 1'b0;
+      part_valid_q       <= 1'b0;
+      weight_valid_q     <= 1'b0;
+      total_valid_q      <= 1'b0;
+      difference_valid_q <= 1'b0;
+      noise_valid_q      <= 1'b0;
     end else begin
-      product_valid_q <= power_valid_q;
-      part_valid_q    <= product_valid_q;
-      weight_valid_q  <= part_valid_q;
-      total_valid_q   <= weight_valid_q;
-      noise_valid_q   <= total_valid_q;
+      product_valid_q    <= power_valid_q;
+      part_valid_q       <= product_valid_q;
+      weight_valid_q     <= part_valid_q;
+      total_valid_q      <= weight_valid_q;
+      difference_valid_q <= total_valid_q;
+      noise_valid_q      <= difference_valid_q;
     end
   end
 
-  // The last block's square is not in the symbol pipeline's sum yet
+  // The last block's square is not in the symbol pipeline's sums yet
   always_ff @(posedge clk) begin
-    product_carrier_q <= block_carrier_q;
-    high_high_i_q     <= upper_i * upper_i;
-    high_low_i_q      <= upper_i * lower_i;
-    low_low_i_q       <= block_i_q[HalfW-1:0] * block_i_q[HalfW-1:0];
-    high_high_q_q     <= upper_q * upper_q;
-    high_low_q_q      <= upper_q * lower_q;
-    low_low_q_q       <= block_q_q[HalfW-1:0] * block_q_q[HalfW-1:0];
-    product_squares_q <= block_squares_q;
-    product_power_q   <= block_power_q;
+    product_carrier_q      <= block_carrier_q;
+    product_i_q            <= square_parts(block_i_q);
+    product_q_q            <= square_parts(block_q_q);
+    product_squares_low_q  <= block_squares_low_q;
+    product_squares_high_q <= block_squares_high_q;
+    product_power_q        <= block_power_q;
   end
 
   always_ff @(posedge clk) begin
-    part_carrier_q <= product_carrier_q;
-    part_high_i_q <= high_high_i_q + (high_low_i_q >>> (HalfW - 1));
-    part_high_q_q <= high_high_q_q + (high_low_q_q >>> (HalfW - 1));
-    part_low_i_q   <= (HalfProductW + 1)'(low_low_i_q)
-                    + (HalfProductW + 1)'({high_low_i_q[HalfW-2:0], (HalfW + 1)'(0)});
-    part_low_q_q   <= (HalfProductW + 1)'(low_low_q_q)
-                    + (HalfProductW + 1)'({high_low_q_q[HalfW-2:0], (HalfW + 1)'(0)});
-    part_squares_q <= product_squares_q;
-    part_power_q <= product_power_q;
+    part_carrier_q      <= product_carrier_q;
+    part_i_q            <= square_weights(product_i_q);
+    part_q_q            <= square_weights(product_q_q);
+    part_squares_low_q  <= product_squares_low_q;
+    part_squares_high_q <= product_squares_high_q;
+    part_power_q        <= product_power_q;
   end
 
-  // Both weights take their share of the earlier blocks' sum
+  // Both weights take their share of the earlier blocks' sums
   always_ff @(posedge clk) begin
     weight_carrier_q <= part_carrier_q;
-    weight_high_q    <= UpperW'(part_high_i_q) + UpperW'(part_high_q_q)
-                      + part_squares_q[SquareSumW-1:HalfProductW];
-    weight_low_q     <= LowerW'(part_low_i_q) + LowerW'(part_low_q_q)
-                      + LowerW'(part_squares_q[HalfProductW-1:0]);
+    weight_high_q <= part_i_q.high + part_q_q.high + part_squares_high_q;
+    weight_low_q <= LowerW'(part_i_q.low) + LowerW'(part_q_q.low) + LowerW'(part_squares_low_q);
     weight_power_q <= part_power_q;
   end
 
   always_ff @(posedge clk) begin
     total_carrier_q <= weight_carrier_q;
     total_squares_q <= {
-      weight_high_q + UpperW'(weight_low_q[LowerW-1:HalfProductW]), weight_low_q[HalfProductW-1:0]
+      weight_high_q + SquareHighW'(weight_low_q[LowerW-1:SquareSplitW]),
+      weight_low_q[SquareSplitW-1:0]
     };
     total_power_q <= weight_power_q;
   end
 
-  // S - 2 Q2 and 16 Q2 - S, each reaching the log as zero when not positive
-  assign signal = DifferenceW'(total_squares_q) - DifferenceW'({total_power_q, 1'b0});
-  assign noise  = DifferenceW'({total_power_q, 4'b0}) - DifferenceW'(total_squares_q);
+  // S - 2 Q2 and 16 Q2 - S, each reaching the log as zero when not positive.
+  // The zero is chosen a stage after the differences, because the sign comes
+  // last out of their carry chains.
+  always_ff @(posedge clk) begin
+    difference_carrier_q <= total_carrier_q;
+    signal_q             <= DifferenceW'(total_squares_q) - DifferenceW'({total_power_q, 1'b0});
+    noise_q              <= DifferenceW'({total_power_q, 4'b0}) - DifferenceW'(total_squares_q);
+  end
 
   always_ff @(posedge clk) begin
-    noise_carrier_q <= total_carrier_q;
-    noise_signal_q  <= signal[DifferenceW-1] ? '0 : SquareSumW'(signal);
-    noise_power_q   <= noise[DifferenceW-1] ? '0 : SquareSumW'(noise);
+    noise_carrier_q <= difference_carrier_q;
+    noise_signal_q  <= signal_q[DifferenceW-1] ? '0 : SquareSumW'(signal_q);
+    noise_power_q   <= noise_q[DifferenceW-1] ? '0 : SquareSumW'(noise_q);
   end
 
   logic                      log_valid;

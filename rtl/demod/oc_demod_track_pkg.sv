@@ -16,10 +16,15 @@ package oc_demod_track_pkg;
   localparam int unsigned FirstReadSkew = 47;
   localparam int unsigned FullnessW = 8;
 
-  // Pilot sums. Every block adds at most 2^31 to the sum of squares.
+  // Pilot sums. A block adds at most 2^31 to the sum of squares. Each square
+  // is split into a low part below 2^17 and a high part in units of 2^16
+  // (at least -1), and the parts are summed apart.
   localparam int unsigned PilotSumW = 17;
-  localparam int unsigned BlockSquareW = 32;
-  localparam int unsigned SquareSumW = 35;
+  localparam int unsigned OperandHalfW = AngleW / 2;
+  localparam int unsigned SquareSplitW = 2 * OperandHalfW;
+  localparam int unsigned SquareLowW = 22;
+  localparam int unsigned SquareHighW = 19;
+  localparam int unsigned SquareSumW = SquareSplitW + SquareHighW;
   localparam int unsigned PowerSumW = 30;
 
   // Interpolator
@@ -63,13 +68,55 @@ package oc_demod_track_pkg;
   } beat_state_t;
 
   // A closed block keeps its sum, saturated to 16 bits, until the next block
-  // adds its square into squares
+  // adds its square into the squares. Their low and high weights are summed
+  // apart, so that no carry runs the full width in the state write.
   typedef struct packed {
     logic signed [PilotSumW-1:0] block_i;
     logic signed [PilotSumW-1:0] block_q;
-    logic [SquareSumW-1:0]       squares;
+    logic [SquareLowW-1:0]       squares_low;
+    logic [SquareHighW-1:0]      squares_high;
     logic [PowerSumW-1:0]        power;
   } pilot_state_t;
+
+  // ---------------------------------------------------------------------------
+  // Squares from halves
+  // ---------------------------------------------------------------------------
+  // A = a 2^8 + b with a signed and b unsigned, each product at most 8 by 9
+  // bits, because a full 16-bit multiply does not fit a cycle:
+  // A^2 = (a^2 + (a b >>> 7)) 2^16 + b^2 + (a b mod 2^7) 2^9
+  typedef struct packed {
+    logic [SquareSplitW-1:0]      high_high;
+    logic signed [SquareSplitW:0] high_low;
+    logic [SquareSplitW-1:0]      low_low;
+  } square_parts_t;
+
+  function automatic square_parts_t square_parts(input logic [AngleW-1:0] value);
+    logic signed   [OperandHalfW-1:0] upper;
+    logic signed   [  OperandHalfW:0] lower;
+    square_parts_t                    parts;
+    upper           = value[AngleW-1:OperandHalfW];
+    lower           = {1'b0, value[OperandHalfW-1:0]};
+    parts.high_high = SquareSplitW'(upper * upper);
+    parts.high_low  = upper * lower;
+    parts.low_low   = value[OperandHalfW-1:0] * value[OperandHalfW-1:0];
+    return parts;
+  endfunction
+
+  // The high weight wraps at the width of its sum
+  typedef struct packed {
+    logic [SquareHighW-1:0] high;
+    logic [SquareSplitW:0]  low;
+  } square_weights_t;
+
+  function automatic square_weights_t square_weights(input square_parts_t parts);
+    logic signed     [SquareSplitW:0] middle;
+    square_weights_t                  weights;
+    middle = parts.high_low;
+    weights.high = SquareHighW'(parts.high_high) + SquareHighW'(middle >>> (OperandHalfW - 1));
+    weights.low  = (SquareSplitW + 1)'(parts.low_low)
+                 + (SquareSplitW + 1)'({middle[OperandHalfW-2:0], (OperandHalfW + 1)'(0)});
+    return weights;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Step decode

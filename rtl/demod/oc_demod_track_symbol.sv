@@ -7,44 +7,45 @@ module oc_demod_track_symbol
   import oc_demod_track_pkg::*;
   import oc_demod_nco_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                     [          15:0] pilot,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                     [           15:0] pilot,
     // Request stage
-    input  logic                                      read_valid,
-    input  logic                     [  CarrierW-1:0] read_carrier,
+    input  logic                                       read_valid,
+    input  logic                     [   CarrierW-1:0] read_carrier,
     // Slot stage
-    input  logic                                      slot_valid,
-    input  slot_e                                     slot_kind,
-    input  logic                     [  CarrierW-1:0] slot_carrier,
-    input  logic                     [     StepW-1:0] slot_step,
-    input  logic                     [   StatusW-1:0] slot_status,
-    input  logic                                      slot_take,
-    input  burst_t                                    slot_burst,
-    input  estimate_t                                 slot_estimate,
-    input  logic                                      slot_searched,
+    input  logic                                       slot_valid,
+    input  slot_e                                      slot_kind,
+    input  logic                     [   CarrierW-1:0] slot_carrier,
+    input  logic                     [      StepW-1:0] slot_step,
+    input  logic                     [    StatusW-1:0] slot_status,
+    input  logic                                       slot_take,
+    input  burst_t                                     slot_burst,
+    input  estimate_t                                  slot_estimate,
+    input  logic                                       slot_searched,
     // Ring beat, two cycles after the request
-    input  logic                     [     BeatW-1:0] ring_data,
+    input  logic                     [      BeatW-1:0] ring_data,
     // NCO
-    output logic                                      nco_step,
-    output logic                                      nco_load,
-    output logic                     [  CarrierW-1:0] nco_carrier,
-    output logic                     [    PhaseW-1:0] nco_load_phase,
-    output logic signed              [    AngleW-1:0] nco_load_freq,
-    output logic                     [  CarrierW-1:0] nco_read_carrier,
-    input  logic                     [    PhaseW-1:0] nco_phase,
+    output logic                                       nco_step,
+    output logic                                       nco_load,
+    output logic                     [   CarrierW-1:0] nco_carrier,
+    output logic                     [     PhaseW-1:0] nco_load_phase,
+    output logic signed              [     AngleW-1:0] nco_load_freq,
+    output logic                     [   CarrierW-1:0] nco_read_carrier,
+    input  logic                     [     PhaseW-1:0] nco_phase,
     // Es/N0 of the trailer
-    output logic                     [  CarrierW-1:0] esn0_carrier,
-    input  logic signed              [     Db16W-1:0] esn0_value,
+    output logic                     [   CarrierW-1:0] esn0_carrier,
+    input  logic signed              [      Db16W-1:0] esn0_value,
     // Pilot block sums
-    output logic                                      block_valid,
-    output logic                     [  CarrierW-1:0] block_carrier,
-    output logic signed              [    AngleW-1:0] block_i,
-    output logic signed              [    AngleW-1:0] block_q,
-    output logic                                      block_last,
-    output logic                     [SquareSumW-1:0] block_squares,
-    output logic                     [ PowerSumW-1:0] block_power,
-           oc_demod_stream_if.source                  stream
+    output logic                                       block_valid,
+    output logic                     [   CarrierW-1:0] block_carrier,
+    output logic signed              [     AngleW-1:0] block_i,
+    output logic signed              [     AngleW-1:0] block_q,
+    output logic                                       block_last,
+    output logic                     [ SquareLowW-1:0] block_squares_low,
+    output logic                     [SquareHighW-1:0] block_squares_high,
+    output logic                     [  PowerSumW-1:0] block_power,
+           oc_demod_stream_if.source                   stream
 );
 
   localparam int unsigned Stages = 10;
@@ -361,23 +362,26 @@ module oc_demod_track_symbol
   // ===========================================================================
   // Pilot products and output item
   // ===========================================================================
-  pilot_state_t                    sums_rdata;
-  pilot_state_t                    sums_wdata;
-  logic                            sums_we;
-  logic                            pilot_i_negative;
-  logic                            pilot_q_negative;
-  logic signed  [SymbolValueW+1:0] real_part;
-  logic signed  [SymbolValueW+1:0] imag_part;
-  logic signed  [SymbolValueW+1:0] real_part_q;
-  logic signed  [SymbolValueW+1:0] imag_part_q;
-  logic signed  [     SquareW-1:0] square_i;
-  logic signed  [     SquareW-1:0] square_q;
-  logic         [     SquareW-1:0] square_i_q;
-  logic         [     SquareW-1:0] square_q_q;
-  pilot_state_t                    sums_q;
-  logic         [BlockSquareW-1:0] closed_square_i_q;
-  logic         [BlockSquareW-1:0] closed_square_q_q;
-  logic         [BlockSquareW-1:0] closed_square;
+  pilot_state_t                       sums_rdata;
+  pilot_state_t                       sums_wdata;
+  logic                               sums_we;
+  logic                               pilot_i_negative;
+  logic                               pilot_q_negative;
+  logic signed     [SymbolValueW+1:0] real_part;
+  logic signed     [SymbolValueW+1:0] imag_part;
+  logic signed     [SymbolValueW+1:0] real_part_q;
+  logic signed     [SymbolValueW+1:0] imag_part_q;
+  logic signed     [     SquareW-1:0] square_i;
+  logic signed     [     SquareW-1:0] square_q;
+  logic            [     SquareW-1:0] square_i_q;
+  logic            [     SquareW-1:0] square_q_q;
+  pilot_state_t                       sums_q;
+  square_parts_t                      closed_i_q;
+  square_parts_t                      closed_q_q;
+  square_weights_t                    closed_weights_i;
+  square_weights_t                    closed_weights_q;
+  logic            [  SquareLowW-1:0] closed_low;
+  logic            [ SquareHighW-1:0] closed_high;
 
   oc_ram_1r1w #(
       .Depth(Carriers),
@@ -419,11 +423,11 @@ module oc_demod_track_symbol
   end
 
   // Squares of the closed block's sums, read back at the next block's first
-  // pilot. They are taken straight from the RAM output, so the multiply is
-  // the only logic of this stage.
+  // pilot. They are taken from halves, because the RAM's read data arrives
+  // late in the cycle.
   always_ff @(posedge clk) begin
-    closed_square_i_q <= BlockSquareW'(AngleW'(sums_rdata.block_i) * AngleW'(sums_rdata.block_i));
-    closed_square_q_q <= BlockSquareW'(AngleW'(sums_rdata.block_q) * AngleW'(sums_rdata.block_q));
+    closed_i_q <= square_parts(AngleW'(sums_rdata.block_i));
+    closed_q_q <= square_parts(AngleW'(sums_rdata.block_q));
   end
 
   assign esn0_carrier = slot_q[9].carrier;
@@ -481,39 +485,52 @@ module oc_demod_track_symbol
   // ===========================================================================
   // Pilot sums
   // ===========================================================================
+  logic                        pilot_step;
   logic                        block_first;
   logic                        burst_first;
   logic                        block_close;
+  logic                        block_final;
   logic signed [PilotSumW-1:0] next_block_i;
   logic signed [PilotSumW-1:0] next_block_q;
 
-  assign burst_first = slot_q[Stages].step == StepW'(BlockSymbols);
-  assign block_first = slot_q[Stages].step[2:0] == 3'd0;
-  assign sums_we = valid_q[Stages] && (slot_q[Stages].kind == SlotStep) && step_is_pilot(
-      slot_q[Stages].step
-  );
+  // The step is decoded a stage ahead, because the decode would otherwise
+  // lead the squares' carry chain into the state write
+  always_ff @(posedge clk) begin
+    pilot_step  <= (slot_q[9].kind == SlotStep) && step_is_pilot(slot_q[9].step);
+    burst_first <= slot_q[9].step == StepW'(BlockSymbols);
+    block_first <= slot_q[9].step[2:0] == 3'd0;
+    block_close <= step_closes_block(slot_q[9].step);
+    block_final <= slot_q[9].step == StepW'(LastPilotStep);
+  end
 
-  assign block_close = step_closes_block(slot_q[Stages].step);
+  assign sums_we = valid_q[Stages] && pilot_step;
+
   assign next_block_i = (block_first ? '0 : sums_q.block_i) + PilotSumW'(real_part_q);
   assign next_block_q = (block_first ? '0 : sums_q.block_q) + PilotSumW'(imag_part_q);
-  assign closed_square = closed_square_i_q + closed_square_q_q;
+  assign closed_weights_i = square_weights(closed_i_q);
+  assign closed_weights_q = square_weights(closed_q_q);
+  assign closed_low = SquareLowW'(closed_weights_i.low) + SquareLowW'(closed_weights_q.low);
+  assign closed_high = closed_weights_i.high + closed_weights_q.high;
 
   always_comb begin
     sums_wdata.block_i = block_close ? PilotSumW'(block_i) : next_block_i;
     sums_wdata.block_q = block_close ? PilotSumW'(block_q) : next_block_q;
-    sums_wdata.squares = burst_first ? '0 :
-                         sums_q.squares + SquareSumW'(block_first ? closed_square : '0);
+    sums_wdata.squares_low  = burst_first ? '0 :
+                              sums_q.squares_low + (block_first ? closed_low : '0);
+    sums_wdata.squares_high = burst_first ? '0 :
+                              sums_q.squares_high + (block_first ? closed_high : '0);
     sums_wdata.power   = (burst_first ? '0 : sums_q.power) + PowerSumW'(square_i_q) +
                          PowerSumW'(square_q_q);
   end
 
   // The loop CORDIC and the squares take 16 bits; only +32768 can exceed them
-  assign block_valid   = sums_we && block_close;
+  assign block_valid = sums_we && block_close;
   assign block_carrier = slot_q[Stages].carrier;
-  assign block_i       = (next_block_i > PilotSumW'(32767)) ? 16'sd32767 : AngleW'(next_block_i);
-  assign block_q       = (next_block_q > PilotSumW'(32767)) ? 16'sd32767 : AngleW'(next_block_q);
-  assign block_last    = slot_q[Stages].step == StepW'(LastPilotStep);
-  assign block_squares = sums_wdata.squares;
-  assign block_power   = sums_wdata.power;
+  assign block_i = (next_block_i > PilotSumW'(32767)) ? 16'sd32767 : AngleW'(next_block_i);
+  assign block_q = (next_block_q > PilotSumW'(32767)) ? 16'sd32767 : AngleW'(next_block_q);
+  assign block_last = block_final;
+  assign block_squares_low = sums_wdata.squares_low;
+  assign block_squares_high = sums_wdata.squares_high;
+  assign block_power = sums_wdata.power;
 
 endmodule

@@ -173,6 +173,7 @@ module oc_demod_uw_back
   localparam int unsigned HoldDelay = 10;
 
   logic        [HoldDelay-1:0] hold_delay;
+  logic                        hold_take;
   logic                        detected_held;
   logic signed [    Db16W-1:0] metric_held;
 
@@ -184,8 +185,10 @@ module oc_demod_uw_back
     end
   end
 
+  assign hold_take = hold_delay[HoldDelay-1];
+
   always_ff @(posedge clk) begin
-    if (hold_delay[HoldDelay-1]) begin
+    if (hold_take) begin
       detected_held <= detected;
       metric_held   <= metric;
     end

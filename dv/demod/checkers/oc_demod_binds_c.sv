@@ -36,5 +36,8 @@ bind oc_demod_uw oc_demod_uw_checker u_uw_checker (
     .early_push    (u_back.early_push),
     .early_ready   (u_back.early_ready),
     .early_valid   (u_back.early_valid),
-    .pulse_read    (u_back.mantissa_valid)
+    .pulse_read    (u_back.mantissa_valid),
+    .metric_write  (u_back.log_out_valid && u_back.log_tag),
+    .hold_take     (u_back.hold_take),
+    .hold_use      (u_back.mu_valid)
 );

@@ -42,7 +42,11 @@ module oc_demod_uw_checker
     input logic                   early_push,
     input logic                   early_ready,
     input logic                   early_valid,
-    input logic                   pulse_read
+    input logic                   pulse_read,
+    // Detection and metric held for the timing fraction
+    input logic                   metric_write,
+    input logic                   hold_take,
+    input logic                   hold_use
 );
 
   localparam int unsigned ResultHold = 8;
@@ -196,5 +200,47 @@ module oc_demod_uw_checker
   a_pulse_order :
   assert property (@(posedge clk) disable iff (!rst_n) pulse_read |-> early_valid)
   else $error("gain scaled with no early results");
+
+  // ---------------------------------------------------------------------------
+  // Held detection and metric
+  // ---------------------------------------------------------------------------
+  // Every region's metric is held once before the next one is written, and
+  // used once by its timing fraction before the next hold.
+  logic written;
+  logic held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= 1'b0;
+      held    <= 1'b0;
+    end else begin
+      if (metric_write) begin
+        written <= 1'b1;
+      end else if (hold_take) begin
+        written <= 1'b0;
+      end
+      if (hold_take) begin
+        held <= 1'b1;
+      end else if (hold_use) begin
+        held <= 1'b0;
+      end
+    end
+  end
+
+  a_metric_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) metric_write |-> !written)
+  else $error("metric written over one that was not held");
+
+  a_hold_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> written && !metric_write)
+  else $error("detection and metric held with no new result");
+
+  a_hold_used :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !held)
+  else $error("held detection and metric replaced before their timing fraction");
+
+  a_hold_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_use |-> held && !hold_take)
+  else $error("timing fraction with no held detection and metric");
 
 endmodule

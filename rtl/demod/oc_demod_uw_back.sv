@@ -17,8 +17,6 @@ module oc_demod_uw_back
 
   localparam int unsigned ScaledW = MetricW + 4;
   localparam int unsigned HalfW = ScaledW / 2;
-  localparam int unsigned EnergyHalfW = EnergyW / 2;
-  localparam int unsigned TeHalfW = ThresholdW + EnergyHalfW;
   localparam int unsigned MagnitudeW = 19;
   localparam int unsigned CordicShiftW = 6;
   localparam int unsigned LengthW = 5;
@@ -33,7 +31,6 @@ module oc_demod_uw_back
   localparam logic signed [Db16W-1:0] MetricFloor = -Db16W'(2048);
 
   typedef logic [ScaledW-1:0] scaled_t;
-  typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [CrossW-1:0] cross_t;
 
   typedef struct packed {
@@ -48,33 +45,43 @@ module oc_demod_uw_back
   // ---------------------------------------------------------------------------
   // Detection
   // ---------------------------------------------------------------------------
-  // T E is split in halves of E so that each product stays within 10 x 15
-  // bits, and 16 M >= T E is decided over two stages.
-  logic                  detect_valid  [3];
-  logic    [TeHalfW-1:0] te_low;
-  logic    [TeHalfW-1:0] te_high;
-  scaled_t               te;
-  scaled_t               scaled_metric;
-  logic                  high_greater;
-  logic                  high_equal;
-  logic                  low_at_least;
-  logic                  detected;
+  // T E is built from thirds of E, so that each product stays within 10 x 10
+  // bits, and joined over two stages. 16 M >= T E is then decided over two
+  // more.
+  localparam int unsigned PartW = EnergyW / 3;
+  localparam int unsigned TePartW = ThresholdW + PartW;
+
+  logic                     detect_valid  [4];
+  logic    [ TePartW-1:0]   te_part       [3];
+  logic    [     HalfW:0]   te_low;
+  logic    [ScaledW-HalfW-1:0] te_high_part;
+  scaled_t                  te;
+  scaled_t                  scaled_metric;
+  logic                     high_greater;
+  logic                     high_equal;
+  logic                     low_at_least;
+  logic                     detected;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      te_low  <= TeHalfW'(in.threshold) * TeHalfW'(in.best.energy[EnergyHalfW-1:0]);
-      te_high <= TeHalfW'(in.threshold) * TeHalfW'(in.best.energy[EnergyW-1:EnergyHalfW]);
+      for (int part = 0; part < 3; part++) begin
+        te_part[part] <= TePartW'(in.threshold) * TePartW'(in.best.energy[part*PartW+:PartW]);
+      end
     end
     if (detect_valid[0]) begin
-      te            <= ScaledW'({te_high, EnergyHalfW'(0)}) + ScaledW'(te_low);
+      te_low        <= (HalfW + 1)'(te_part[0]) + (HalfW + 1)'({te_part[1][PartW-1:0], PartW'(0)});
+      te_high_part  <= (ScaledW - HalfW)'(te_part[2]) + (ScaledW - HalfW)'(te_part[1] >> PartW);
       scaled_metric <= {in.metric, 4'b0};
     end
     if (detect_valid[1]) begin
+      te <= {te_high_part + (ScaledW - HalfW)'(te_low[HalfW]), te_low[HalfW-1:0]};
+    end
+    if (detect_valid[2]) begin
       high_greater <= scaled_metric[ScaledW-1:HalfW] > te[ScaledW-1:HalfW];
       high_equal   <= scaled_metric[ScaledW-1:HalfW] == te[ScaledW-1:HalfW];
       low_at_least <= scaled_metric[HalfW-1:0] >= te[HalfW-1:0];
     end
-    if (detect_valid[2]) begin
+    if (detect_valid[3]) begin
       detected <= high_greater || (high_equal && low_at_least);
     end
   end
@@ -160,10 +167,37 @@ module oc_demod_uw_back
 
   assign {mu_position, mu_window} = mu_place;
 
+  // Detection and metric are final five cycles after the search result and
+  // give way to the next result's eight cycles later, ahead of the timing
+  // fraction at sixteen. They are held once more at ten.
+  localparam int unsigned HoldDelay = 10;
+
+  logic        [HoldDelay-1:0] hold_delay;
+  logic                        hold_take;
+  logic                        detected_held;
+  logic signed [    Db16W-1:0] metric_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_delay <= '0;
+    end else begin
+      hold_delay <= {hold_delay[HoldDelay-2:0], in_valid};
+    end
+  end
+
+  assign hold_take = hold_delay[HoldDelay-1];
+
+  always_ff @(posedge clk) begin
+    if (hold_take) begin
+      detected_held <= detected;
+      metric_held   <= metric;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (mu_valid) begin
-      early_in.detected <= detected;
-      early_in.metric <= metric;
+      early_in.detected <= detected_held;
+      early_in.metric <= metric_held;
       early_in.timing <= TimingW'(16 * (int'(mu_position) - 2 * int'(mu_window)) + int'(mu));
       early_in.t0       <= T0W'(16 * (UwSymbols / 2 - 2 * int'(mu_window) + int'(mu_position)) + int'(mu));
       early_in.window   <= mu_window;
@@ -198,23 +232,100 @@ module oc_demod_uw_back
   // ---------------------------------------------------------------------------
   // Frequency products
   // ---------------------------------------------------------------------------
-  // Segment pairs (1, 0), (2, 1) and (3, 2) share four multipliers over three
-  // cycles while the search result is held.
-  logic     [6:0] step;
-  logic           sum_done;
-  logic           phase_step;
-  corr_t          later;
-  corr_t          earlier;
-  corr_t          later_q;
-  corr_t          earlier_q;
-  product_t       re_re;
-  product_t       im_im;
-  product_t       im_re;
-  product_t       re_im;
-  cross_t         cross_re;
-  cross_t         cross_im;
-  cross_t         sum_re;
-  cross_t         sum_im;
+  // Segment pairs (1, 0), (2, 1) and (3, 2) pass the products over three
+  // cycles while the search result is held. Each correlation is split into a
+  // signed high and an unsigned low half of HalfCorrW bits, so that every
+  // product is 9 by 9 bits. The quarter products are summed by weight (high
+  // by high, the middle terms, low by low), and the weights are joined over
+  // two cycles at the end, because a multiply or add over the whole width
+  // does not fit the cycle.
+  localparam int unsigned HalfCorrW = CorrW / 2;
+  localparam int unsigned QuarterW = 2 * HalfCorrW + 2;
+  localparam int unsigned WeightW = QuarterW + 4;
+  localparam int unsigned JoinW = WeightW + 1;
+
+  typedef logic signed [QuarterW-1:0] quarter_t;
+  typedef logic signed [WeightW-1:0] weight_t;
+
+  typedef struct packed {
+    quarter_t high;
+    quarter_t middle_high_low;
+    quarter_t middle_low_high;
+    quarter_t low;
+  } quarters_t;
+
+  typedef struct packed {
+    weight_t high;
+    weight_t middle;
+    weight_t low;
+  } weights_t;
+
+  function automatic quarters_t quarters(input logic signed [CorrW-1:0] a,
+                                         input logic signed [CorrW-1:0] b);
+    logic signed [HalfCorrW-1:0] a_high;
+    logic signed [HalfCorrW-1:0] b_high;
+    logic signed [  HalfCorrW:0] a_low;
+    logic signed [  HalfCorrW:0] b_low;
+    quarters_t                   result;
+    a_high                = a[CorrW-1:HalfCorrW];
+    b_high                = b[CorrW-1:HalfCorrW];
+    a_low                 = {1'b0, a[HalfCorrW-1:0]};
+    b_low                 = {1'b0, b[HalfCorrW-1:0]};
+    result.high           = a_high * b_high;
+    result.middle_high_low = a_high * b_low;
+    result.middle_low_high = a_low * b_high;
+    result.low            = a_low * b_low;
+    return result;
+  endfunction
+
+  // Weights of a sum or a difference of two products
+  function automatic weights_t weigh(input quarters_t first, input quarters_t second,
+                                     input logic subtract);
+    weights_t result;
+    if (subtract) begin
+      result.high  = WeightW'(first.high) - WeightW'(second.high);
+      result.middle = WeightW'(first.middle_high_low) + WeightW'(first.middle_low_high)
+                   - WeightW'(second.middle_high_low) - WeightW'(second.middle_low_high);
+      result.low   = WeightW'(first.low) - WeightW'(second.low);
+    end else begin
+      result.high  = WeightW'(first.high) + WeightW'(second.high);
+      result.middle = WeightW'(first.middle_high_low) + WeightW'(first.middle_low_high)
+                   + WeightW'(second.middle_high_low) + WeightW'(second.middle_low_high);
+      result.low   = WeightW'(first.low) + WeightW'(second.low);
+    end
+    return result;
+  endfunction
+
+  function automatic weights_t add_weights(input weights_t a, input weights_t b);
+    weights_t result;
+    result.high  = a.high + b.high;
+    result.middle = a.middle + b.middle;
+    result.low   = a.low + b.low;
+    return result;
+  endfunction
+
+  logic        [        7:0] step;
+  logic                      sum_done;
+  logic                      phase_step;
+  corr_t                     later;
+  corr_t                     earlier;
+  corr_t                     later_q;
+  corr_t                     earlier_q;
+  corr_t                     phase_corr;
+  quarters_t                 re_re;
+  quarters_t                 im_im;
+  quarters_t                 im_re;
+  quarters_t                 re_im;
+  weights_t                  weight_re;
+  weights_t                  weight_im;
+  logic signed [  JoinW-1:0] join_low_re;
+  logic signed [  JoinW-1:0] join_low_im;
+  weight_t                   join_high_re;
+  weight_t                   join_high_im;
+  logic [CrossW-CorrW-1:0]   top_re;
+  logic [CrossW-CorrW-1:0]   top_im;
+  cross_t                    sum_re;
+  cross_t                    sum_im;
 
   always_comb begin
     later   = in.best.corr[1];
@@ -228,34 +339,53 @@ module oc_demod_uw_back
     end
   end
 
+  // The last segment is kept for the phase, which enters the CORDIC in the
+  // cycle after the search result is gone
+  always_ff @(posedge clk) begin
+    if (step[ResultHold-2]) begin
+      phase_corr <= in.best.corr[3];
+    end
+  end
+
   always_ff @(posedge clk) begin
     later_q   <= later;
     earlier_q <= earlier;
-    re_re     <= ProductW'(later_q.re) * ProductW'(earlier_q.re);
-    im_im     <= ProductW'(later_q.im) * ProductW'(earlier_q.im);
-    im_re     <= ProductW'(later_q.im) * ProductW'(earlier_q.re);
-    re_im     <= ProductW'(later_q.re) * ProductW'(earlier_q.im);
-    cross_re  <= CrossW'(re_re) + CrossW'(im_im);
-    cross_im  <= CrossW'(im_re) - CrossW'(re_im);
-    if (step[2]) begin
-      sum_re <= cross_re;
-      sum_im <= cross_im;
-    end else if (step[3] || step[4]) begin
-      sum_re <= sum_re + cross_re;
-      sum_im <= sum_im + cross_im;
+    re_re     <= quarters(later_q.re, earlier_q.re);
+    im_im     <= quarters(later_q.im, earlier_q.im);
+    im_re     <= quarters(later_q.im, earlier_q.re);
+    re_im     <= quarters(later_q.re, earlier_q.im);
+    if (step[1]) begin
+      weight_re <= weigh(re_re, im_im, 1'b0);
+      weight_im <= weigh(im_re, re_im, 1'b1);
+    end else if (step[2] || step[3]) begin
+      weight_re <= add_weights(weight_re, weigh(re_re, im_im, 1'b0));
+      weight_im <= add_weights(weight_im, weigh(im_re, re_im, 1'b1));
+    end
+    if (step[4]) begin
+      join_low_re  <= JoinW'(weight_re.low) + JoinW'({weight_re.middle[HalfCorrW-1:0], {HalfCorrW{1'b0}}});
+      join_low_im  <= JoinW'(weight_im.low) + JoinW'({weight_im.middle[HalfCorrW-1:0], {HalfCorrW{1'b0}}});
+      join_high_re <= weight_re.high + (weight_re.middle >>> HalfCorrW);
+      join_high_im <= weight_im.high + (weight_im.middle >>> HalfCorrW);
+    end
+    if (step[5]) begin
+      sum_re <= {top_re, join_low_re[CorrW-1:0]};
+      sum_im <= {top_im, join_low_im[CorrW-1:0]};
     end
   end
+
+  assign top_re = (CrossW - CorrW)'(join_high_re + WeightW'(join_low_re >>> CorrW));
+  assign top_im = (CrossW - CorrW)'(join_high_im + WeightW'(join_low_im >>> CorrW));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step <= '0;
     end else begin
-      step <= {step[5:0], in_valid};
+      step <= {step[6:0], in_valid};
     end
   end
 
-  assign sum_done   = step[5];
-  assign phase_step = step[6];
+  assign sum_done   = step[6];
+  assign phase_step = step[7];
 
   // ---------------------------------------------------------------------------
   // Angles
@@ -271,8 +401,8 @@ module oc_demod_uw_back
   logic                           cordic_tag;
 
   assign cordic_in_valid = sum_done || phase_step;
-  assign cordic_x = phase_step ? CrossW'(in.best.corr[3].re) : sum_re;
-  assign cordic_y = phase_step ? CrossW'(in.best.corr[3].im) : sum_im;
+  assign cordic_x = phase_step ? CrossW'(phase_corr.re) : sum_re;
+  assign cordic_y = phase_step ? CrossW'(phase_corr.im) : sum_im;
 
   oc_demod_cordic #(
       .InW      (CrossW),
@@ -444,13 +574,12 @@ module oc_demod_uw_back
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      detect_valid[0] <= 1'b0;
-      detect_valid[1] <= 1'b0;
-      detect_valid[2] <= 1'b0;
+      detect_valid <= '{default: 1'b0};
     end else begin
       detect_valid[0] <= in_valid;
-      detect_valid[1] <= detect_valid[0];
-      detect_valid[2] <= detect_valid[1];
+      for (int stage = 1; stage < 4; stage++) begin
+        detect_valid[stage] <= detect_valid[stage-1];
+      end
     end
   end
 

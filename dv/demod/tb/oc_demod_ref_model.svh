@@ -6,9 +6,10 @@
 // transfer. It follows beats, not cycles, so outcomes that hang on the
 // block's own timing (reservation drops, LLR and report drops, ring overrun,
 // the superframe n + 2 close of a finished window) are left to the
-// scoreboard's knobs. A sample beat is held until a call of a later cycle
-// arrives, so that a list beat of the same cycle is taken first whatever
-// order the monitors report them in.
+// scoreboard's knobs. A record taken while the lookup of its window start is
+// under way gets both of its outcomes as twins. A sample beat is held until a
+// call of a later cycle arrives, so that a list beat of the same cycle is
+// taken first whatever order the monitors report them in.
 
 // ---------------------------------------------------------------------------
 // One superframe bank of the burst table
@@ -29,6 +30,8 @@ class oc_demod_ref_table;
   bit              looked       [Slots];
   bit       [12:0] tid          [Slots];
   bit       [ 3:0] modcod       [Slots];
+  longint          taken        [Slots];
+  oc_demod_ref_group late_twin  [Slots];
 
   function void open(bit [23:0] sf_in, bit [7:0] epoch_in, int bank);
     live         = 1;
@@ -44,11 +47,29 @@ class oc_demod_ref_table;
     for (int c = 0; c < 64; c++)
       if (has_list[c])
         for (int s = 0; s < (320 >> class_of[c]); s++) begin
-          valid[c*320+s]  = 0;
-          looked[c*320+s] = 0;
+          valid[c*320+s]     = 0;
+          looked[c*320+s]    = 0;
+          late_twin[c*320+s] = null;
         end
     live = 0;
   endfunction
+
+endclass
+
+// ---------------------------------------------------------------------------
+// Window start of one carrier, with the beats taken since when it found no
+// record
+// ---------------------------------------------------------------------------
+class oc_demod_ref_start;
+
+  longint          cycle;
+  bit       [ 7:0] sf8;
+  int              slot;
+  int              index;
+  int              w;
+  bit              collecting;
+  bit              broken;
+  bit       [47:0] beats        [$];
 
 endclass
 
@@ -112,6 +133,9 @@ class oc_demod_ref_model;
   // Counters that the model follows beat by beat
   localparam int KnownCounters  = 4;
 
+  // Cycles from a window-start beat until its lookup reaches the burst table
+  localparam longint LookupCycles = 200;
+
   // ---------------------------------------------------------------------------
   // Knobs
   // ---------------------------------------------------------------------------
@@ -165,6 +189,7 @@ class oc_demod_ref_model;
   bit                         start_seen      [64];
   bit             [  7:0]     start_sf8       [64];
   int                         start_slot      [64];
+  oc_demod_ref_start          recent_starts   [64][$];
 
   bit                         sample_pending;
   longint                     sample_cycle;
@@ -185,6 +210,7 @@ class oc_demod_ref_model;
   // MODCOD bank references
   int                         table_refs      [2];
   int                         burst_refs      [2];
+  int                         twin_refs       [2];
   longint                     release_cycle   [2];
 
   // ---------------------------------------------------------------------------
@@ -195,6 +221,7 @@ class oc_demod_ref_model;
   int unsigned                groups_made;
   int unsigned                uncertain_writes;
   int unsigned                unchecked_reads;
+  int unsigned                lookup_races;
 
   function new();
     for (int s = 0; s < 256; s++) tables[s] = null;
@@ -219,6 +246,7 @@ class oc_demod_ref_model;
       bank_valid[b]    = 0;
       table_refs[b]    = 0;
       burst_refs[b]    = 0;
+      twin_refs[b]     = 0;
       release_cycle[b] = cycle;
       for (int m = 0; m < 16; m++) bank_entry[b][m] = '0;
     end
@@ -236,6 +264,7 @@ class oc_demod_ref_model;
       windows[c].open = 0;
       prev_valid[c]   = 0;
       start_seen[c]   = 0;
+      recent_starts[c].delete();
       in_order[c].delete();
       side[c].delete();
     end
@@ -284,9 +313,10 @@ class oc_demod_ref_model;
     return chosen;
   endfunction
 
+  // A burst that may instead have left as LATE leaves its bank uncertain
   function int bank_state(int b, longint cycle);
-    if (table_refs[b] > 0 || burst_refs[b] > 0) return BankReferenced;
-    if (cycle < release_cycle[b]) return BankUnknown;
+    if (table_refs[b] > 0 || burst_refs[b] > twin_refs[b]) return BankReferenced;
+    if (twin_refs[b] > 0 || cycle < release_cycle[b]) return BankUnknown;
     return BankFree;
   endfunction
 
@@ -558,10 +588,9 @@ class oc_demod_ref_model;
       list_table.looked[index] = 0;
       list_table.tid[index]    = data[44:32];
       list_table.modcod[index] = data[11:8];
-      if (window_started(list_carrier, list_table.sf[7:0], slot)) begin
-        list_table.looked[index] = 1;
-        side_group(cycle, list_table, list_carrier, slot, oc_demod_pkg::StatusLate);
-      end
+      list_table.taken[index]  = cycle;
+      if (window_started(list_carrier, list_table.sf[7:0], slot))
+        late_record(cycle, list_table, list_carrier, slot);
     end
 
     if (last) begin
@@ -574,6 +603,59 @@ class oc_demod_ref_model;
     if (!start_seen[carrier]) return 0;
     if (start_sf8[carrier] == sf8) return start_slot[carrier] >= slot;
     return ahead(start_sf8[carrier], sf8);
+  endfunction
+
+  // Earliest kept window start that makes the slot started. Starts come in
+  // slot order, so an older one that was dropped would count no later.
+  function oc_demod_ref_start first_start(int carrier, bit [7:0] sf8, int slot);
+    for (int i = 0; i < recent_starts[carrier].size(); i++) begin
+      oc_demod_ref_start entry;
+      entry = recent_starts[carrier][i];
+      if ((entry.sf8 == sf8 && entry.slot >= slot) || ahead(entry.sf8, sf8)) return entry;
+    end
+    return null;
+  endfunction
+
+  // Record for a slot whose window has started. Taken within LookupCycles of
+  // that start, it is LATE or found: found at its own window start, the
+  // window opens from the start beat, and found after a later start of the
+  // superframe, the record waits for the close and leaves as GAP.
+  function void late_record(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot);
+    oc_demod_ref_start entry;
+    oc_demod_ref_group late;
+    int index;
+    index = carrier * 320 + slot;
+    entry = first_start(carrier, table_bank.sf[7:0], slot);
+    if (entry == null || cycle - entry.cycle > LookupCycles) begin
+      table_bank.looked[index] = 1;
+      void'(side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusLate));
+      return;
+    end
+
+    lookup_races++;
+    if (entry.sf8 == table_bank.sf[7:0] && entry.slot == slot && !entry.broken &&
+        entry.beats.size() > 0 && table_bank.modcod_bank >= 0 && !windows[carrier].open) begin
+      late                        = side_group(cycle, table_bank, carrier, slot,
+                                               oc_demod_pkg::StatusLate);
+      table_bank.late_twin[index] = late;
+      open_late(entry, table_bank, carrier, slot);
+    end else if (entry.sf8 == table_bank.sf[7:0] && entry.slot > slot) begin
+      late                        = side_group(cycle, table_bank, carrier, slot,
+                                               oc_demod_pkg::StatusLate);
+      late.twin_later             = 1;
+      table_bank.late_twin[index] = late;
+    end else begin
+      table_bank.looked[index] = 1;
+      void'(side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusLate));
+    end
+  endfunction
+
+  // Window opened after the fact from the kept beats of its start
+  function void open_late(oc_demod_ref_start entry, oc_demod_ref_table table_bank, int carrier,
+                          int slot);
+    void'(start_window(entry.cycle, table_bank, carrier, slot, entry.index, entry.beats[0],
+                       entry.w));
+    for (int i = 1; i < entry.beats.size(); i++) store_beat(entry.cycle, carrier, entry.beats[i]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -614,8 +696,8 @@ class oc_demod_ref_model;
   endfunction
 
   // LATE, NO_EPOCH and bank-close groups leave out of slot order
-  function void side_group(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot,
-                           bit [2:0] status);
+  function oc_demod_ref_group side_group(longint cycle, oc_demod_ref_table table_bank, int carrier,
+                                        int slot, bit [2:0] status);
     oc_demod_ref_group group;
     group = new_group(table_bank, carrier, slot);
     group.order         = GroupSide;
@@ -628,6 +710,7 @@ class oc_demod_ref_model;
     seal_header(group);
     side[carrier].push_back(group);
     release_bank(table_bank.modcod_bank, cycle + trailer_margin);
+    return group;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -695,7 +778,10 @@ class oc_demod_ref_model;
       store_beat(cycle, carrier, data);
       return;
     end
-    if (!has_list || offset != 16 - window) return;
+    if (!has_list || offset != 16 - window) begin
+      keep_beat(cycle, carrier, sf8, index, data);
+      return;
+    end
 
     // Window start and lookup. A beat without a list starts no window, so a
     // record comes LATE only when its list header was taken before the beats
@@ -703,33 +789,87 @@ class oc_demod_ref_model;
     start_seen[carrier] = 1;
     start_sf8[carrier]  = sf8;
     start_slot[carrier] = index / 1024;
-    start_window(cycle, table_bank, carrier, index / 1024, index, data);
+    note_start(cycle, carrier, sf8, index, data,
+               start_window(cycle, table_bank, carrier, index / 1024, index, data, window));
   endfunction
 
-  function void start_window(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot,
-                             int index, bit [47:0] data);
+  // Window starts of the last LookupCycles and the newest one before them
+  function void note_start(longint cycle, int carrier, bit [7:0] sf8, int index, bit [47:0] data,
+                           bit found);
+    oc_demod_ref_start entry;
+    entry            = new();
+    entry.cycle      = cycle;
+    entry.sf8        = sf8;
+    entry.slot       = index / 1024;
+    entry.index      = index;
+    entry.w          = window;
+    entry.collecting = !found;
+    if (!found) entry.beats.push_back(data);
+    recent_starts[carrier].push_back(entry);
+    while (recent_starts[carrier].size() > 1 &&
+           recent_starts[carrier][1].cycle < cycle - LookupCycles)
+      void'(recent_starts[carrier].pop_front());
+  endfunction
+
+  // Beats after a start that found no record, while a record can still be
+  // found by its lookup
+  function void keep_beat(longint cycle, int carrier, bit [7:0] sf8, int index, bit [47:0] data);
+    oc_demod_ref_start entry;
+    if (recent_starts[carrier].size() == 0) return;
+    entry = recent_starts[carrier][$];
+    if (!entry.collecting) return;
+    if (cycle - entry.cycle > LookupCycles) entry.collecting = 0;
+    else if (sf8 != entry.sf8 || index != entry.index + entry.beats.size()) begin
+      entry.collecting = 0;
+      entry.broken     = 1;
+    end else entry.beats.push_back(data);
+  endfunction
+
+  // Returns whether the lookup found a record
+  function bit start_window(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot,
+                            int index, bit [47:0] data, int w);
     oc_demod_ref_window win;
     oc_demod_ref_group  group;
+    oc_demod_ref_group  late;
     int entry_index;
     win         = windows[carrier];
     entry_index = carrier * 320 + slot;
-    if (!table_bank.valid[entry_index] || table_bank.looked[entry_index]) return;
+    if (!table_bank.valid[entry_index] || table_bank.looked[entry_index]) return 0;
     table_bank.looked[entry_index] = 1;
+    late = table_bank.late_twin[entry_index];
+    if (late != null && late.matched) return 1;
+
+    // A record of this cycle is taken first here, but the order of the two
+    // beats is free, so it may also be LATE
+    if (late == null && table_bank.taken[entry_index] == cycle) begin
+      lookup_races++;
+      late = side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusLate);
+      table_bank.late_twin[entry_index] = late;
+    end
     if (table_bank.modcod_bank < 0) begin
-      side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusNoEpoch);
-      return;
+      group = side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusNoEpoch);
+      if (late != null) begin
+        late.twin  = group;
+        group.twin = late;
+      end
+      return 1;
     end
 
     group       = new_group(table_bank, carrier, slot);
     group.order = GroupInOrder;
     burst_refs[group.modcod_bank]++;
+    if (late != null) begin
+      late.twin  = group;
+      group.twin = late;
+      twin_refs[group.modcod_bank]++;
+    end
 
     win.open        = 1;
     win.storing     = 1;
     win.searched    = 0;
     win.sf8         = table_bank.sf[7:0];
     win.slot        = slot;
-    win.w           = window;
+    win.w           = w;
     win.first_index = index;
     win.beats       = 0;
     win.group       = group;
@@ -740,6 +880,7 @@ class oc_demod_ref_model;
     win.ki          = ki;
     win.entry       = bank_entry[group.modcod_bank][group.modcod];
     store_beat(cycle, carrier, data);
+    return 1;
   endfunction
 
   function void store_beat(longint cycle, int carrier, bit [47:0] data);
@@ -827,7 +968,8 @@ class oc_demod_ref_model;
     end
 
     seal_header(group);
-    in_order[carrier].push_back(group);
+    if (!group.withdrawn) in_order[carrier].push_back(group);
+    if (group.twin != null) twin_refs[group.modcod_bank]--;
     burst_refs[group.modcod_bank]--;
     release_bank(group.modcod_bank, cycle + trailer_margin);
   endfunction
@@ -837,8 +979,16 @@ class oc_demod_ref_model;
     for (int c = 0; c < 64; c++)
       if (table_bank.has_list[c])
         for (int s = 0; s < (320 >> table_bank.class_of[c]); s++)
-          if (table_bank.valid[c*320+s] && !table_bank.looked[c*320+s])
-            side_group(cycle, table_bank, c, s, oc_demod_pkg::StatusGap);
+          if (table_bank.valid[c*320+s] && !table_bank.looked[c*320+s]) begin
+            oc_demod_ref_group late, gap;
+            late = table_bank.late_twin[c*320+s];
+            if (late != null && late.matched) continue;
+            gap = side_group(cycle, table_bank, c, s, oc_demod_pkg::StatusGap);
+            if (late != null) begin
+              gap.twin  = late;
+              late.twin = gap;
+            end
+          end
     if (table_bank.modcod_bank >= 0) begin
       table_refs[table_bank.modcod_bank]--;
       release_bank(table_bank.modcod_bank, cycle + close_margin);

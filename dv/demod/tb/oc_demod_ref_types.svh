@@ -44,6 +44,15 @@ class oc_demod_ref_group;
   bit        [31:0] llr                 [];
   longint           finish_cycle;
 
+  // A record taken while the lookup of its window start is under way is
+  // either LATE or found. The two outcomes are twins, and the scoreboard
+  // withdraws the one that did not come out. With twin_later set the record
+  // stays in the table, and its lookup or the bank close makes the twin.
+  oc_demod_ref_group twin;
+  bit               twin_later;
+  bit               withdrawn;
+  bit               matched;
+
   function bit [63:0] trailer(int unsigned dropped, int unsigned written);
     return oc_demod_pkg::pack_trailer(status, esn0[11:0], dropped[9:0], written[9:0]);
   endfunction

@@ -57,6 +57,8 @@ class oc_demod_scoreboard;
   int unsigned        llr_checked;
   int unsigned        reports_matched;
   int unsigned        lost_at_reset;
+  int unsigned        races_late;
+  int unsigned        races_found;
 
   // What the counters must show, from the output seen since reset
   int unsigned        trailers_seen;
@@ -164,6 +166,42 @@ class oc_demod_scoreboard;
   // ---------------------------------------------------------------------------
   // Matching
   // ---------------------------------------------------------------------------
+  function int find_group(oc_demod_ref_group groups[$], oc_demod_seen_group seen);
+    foreach (groups[i]) if (groups[i].sf == seen.sf() && groups[i].start == seen.start()) return i;
+    return -1;
+  endfunction
+
+  function int find_handle(oc_demod_ref_group groups[$], oc_demod_ref_group group);
+    foreach (groups[i]) if (groups[i] == group) return i;
+    return -1;
+  endfunction
+
+  // Of two twins, the LATE one stands for a LATE header and the other for
+  // any other header
+  static function oc_demod_ref_group pick_twin(oc_demod_ref_group expected,
+                                               oc_demod_seen_group seen);
+    bit late;
+    late = seen.header[61:59] == oc_demod_pkg::StatusLate;
+    if (expected.twin != null && (expected.status == oc_demod_pkg::StatusLate) != late)
+      return expected.twin;
+    return expected;
+  endfunction
+
+  // The twin not taken is withdrawn
+  function void settle_twin(oc_demod_ref_group chosen);
+    int index;
+    if (chosen.twin == null && !chosen.twin_later) return;
+    if (chosen.status == oc_demod_pkg::StatusLate) races_late++;
+    else races_found++;
+    chosen.matched = 1;
+    if (chosen.twin == null) return;
+    chosen.twin.withdrawn = 1;
+    index = find_handle(model.side[chosen.carrier], chosen.twin);
+    if (index >= 0) model.side[chosen.carrier].delete(index);
+    index = find_handle(model.in_order[chosen.carrier], chosen.twin);
+    if (index >= 0) model.in_order[chosen.carrier].delete(index);
+  endfunction
+
   function void match(int carrier);
     oc_demod_seen_group seen;
     oc_demod_ref_group  expected;
@@ -173,28 +211,26 @@ class oc_demod_scoreboard;
       expected = null;
 
       // Out-of-order groups first, then the carrier's slot order
-      found = -1;
-      for (int i = 0; i < model.side[carrier].size(); i++)
-        if (model.side[carrier][i].sf == seen.sf() && model.side[carrier][i].start == seen.start())
-        begin
-          found = i;
-          break;
-        end
-      if (found >= 0) begin
-        expected = model.side[carrier][found];
-        model.side[carrier].delete(found);
-      end else begin
-        for (int i = 0; i < model.in_order[carrier].size(); i++)
-          if (model.in_order[carrier][i].sf == seen.sf() &&
-              model.in_order[carrier][i].start == seen.start()) begin
-            found = i;
-            break;
-          end
-        if (found >= 0) begin
+      found = find_group(model.side[carrier], seen);
+      if (found >= 0) expected = model.side[carrier][found];
+      else begin
+        found = find_group(model.in_order[carrier], seen);
+        if (found >= 0) expected = model.in_order[carrier][found];
+      end
+
+      // A twin whose window is still open is waited for
+      if (expected != null) begin
+        expected = pick_twin(expected, seen);
+        found    = find_handle(model.side[carrier], expected);
+        if (found >= 0) model.side[carrier].delete(found);
+        else begin
+          found = find_handle(model.in_order[carrier], expected);
+          if (found < 0) expected = null;
           for (int i = 0; i < found; i++) skip(model.in_order[carrier][0], "before a later group");
           for (int i = 0; i < found; i++) void'(model.in_order[carrier].pop_front());
-          expected = model.in_order[carrier].pop_front();
+          if (found >= 0) void'(model.in_order[carrier].pop_front());
         end
+        if (expected != null) settle_twin(expected);
       end
 
       if (expected == null) begin
@@ -413,7 +449,12 @@ class oc_demod_scoreboard;
                            status_name(waiting[c][i].header[61:59])));
       waiting[c].delete();
       for (int i = 0; i < model.in_order[c].size(); i++) skip(model.in_order[c][i], "at the end");
-      for (int i = 0; i < model.side[c].size(); i++) skip(model.side[c][i], "at the end");
+      for (int i = 0; i < model.side[c].size(); i++) begin
+        oc_demod_ref_group late;
+        late = model.side[c][i];
+        if (late.twin_later && late.twin == null) races_found++;
+        else skip(late, "at the end");
+      end
       model.in_order[c].delete();
       model.side[c].delete();
     end
@@ -432,9 +473,11 @@ class oc_demod_scoreboard;
   function string summary();
     return $sformatf({"demod scoreboard: %0d groups (%0d relaxed), %0d LLR beats, %0d reports ",
                       "matched, %0d bursts, %0d LLR beats and %0d reports dropped, %0d lost at ",
-                      "reset, %0d uncertain bank writes, %0d errors"},
+                      "reset, %0d uncertain bank writes, %0d records taken during their ",
+                      "lookup (%0d LATE, %0d found), %0d errors"},
                      groups_matched, groups_relaxed, llr_checked, reports_matched, bursts_dropped,
-                     llr_dropped, reports_dropped, lost_at_reset, model.uncertain_writes, errors);
+                     llr_dropped, reports_dropped, lost_at_reset, model.uncertain_writes,
+                     model.lookup_races, races_late, races_found, errors);
   endfunction
 
 endclass

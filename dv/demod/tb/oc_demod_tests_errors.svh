@@ -4,39 +4,77 @@
 
 // -----------------------------------------------------------------------------
 // LATE: the records of the highest carrier's list wait after its header until
-// two of its windows have started
+// two of its windows have started. In the third and fourth superframes its
+// slot 2 record is taken 2 and about 120 cycles after the window start, while
+// the lookup may still find it.
 // -----------------------------------------------------------------------------
 class oc_demod_test_late extends oc_demod_test;
+
+  localparam int unsigned Carrier = 20;
 
   function new(oc_demod_env env);
     super.new(env);
   endfunction
 
   virtual function void set_defaults();
-    env.plan.class_of[5]  = 0;
-    env.plan.class_of[20] = 0;
-    env.plan.span_slots   = 4;
+    env.plan.class_of[5]       = 0;
+    env.plan.class_of[Carrier] = 0;
+    env.plan.span_slots        = 4;
     env.channel.set_level(5, 15.0);
-    env.channel.set_level(20, 15.0);
-    superframes = 2;
+    env.channel.set_level(Carrier, 15.0);
+    superframes = 4;
   endfunction
+
+  // The list source pauses from a few beats before the window start of slot
+  // 2 until delay cycles after it, then sends the held record.
+  task record_after_start(int unsigned sf, int unsigned delay);
+    int unsigned start_symbol;
+    start_symbol = 2048 + 16 - env.plan.window;
+    while (env.samples.current_sf != sf || env.samples.next_symbol[Carrier] < start_symbol - 4)
+      @(posedge env.sys.clk);
+    env.lists.gap_percent = 100;
+    env.marked_sample     = -1;
+    env.marked_user       = {SymbolW'(start_symbol), SfTagW'(sf), CarrierW'(Carrier)};
+    while (env.marked_sample < 0) @(posedge env.sys.clk);
+    repeat (delay) @(posedge env.sys.clk);
+    env.lists.gap_percent = list_gap;
+  endtask
 
   virtual task body();
     int unsigned  numbers[$];
     oc_demod_list built[$];
     configure();
     env.build_superframes(first_sf, superframes, numbers, built);
-    foreach (built[i])
-      if (built[i].carrier == 20 && built[i].sf == numbers[1]) begin
+    foreach (built[i]) begin
+      if (built[i].carrier != Carrier) continue;
+      if (built[i].sf == numbers[1]) begin
         built[i].release_beat   = 1;
         built[i].release_symbol = 1024 + 600;
+      end else if (built[i].sf == numbers[2] || built[i].sf == numbers[3]) begin
+        built[i].release_beat   = 3;
+        built[i].release_symbol = 2048 + 16 - env.plan.window + 1;
       end
+    end
+    fork
+      begin
+        record_after_start(numbers[2], 0);
+        record_after_start(numbers[3], 120);
+      end
+    join_none
     env.run_built(numbers, built);
   endtask
 
   virtual function void check();
-    if (env.measure.status_count[StatusLate] != 2)
-      tb_error("late", $sformatf("%0d LATE trailers, want 2", env.measure.status_count[StatusLate]));
+    int unsigned want;
+    want = 2 + env.scoreboard.races_late;
+    $display("late: %0d records taken during their lookup, %0d of them LATE",
+             env.model.lookup_races, env.scoreboard.races_late);
+    if (env.model.lookup_races != 2)
+      tb_error("late", $sformatf("%0d records taken during their lookup, want 2",
+                                 env.model.lookup_races));
+    if (env.measure.status_count[StatusLate] != want)
+      tb_error("late", $sformatf("%0d LATE trailers, want %0d", env.measure.status_count[StatusLate],
+                                 want));
   endfunction
 
 endclass

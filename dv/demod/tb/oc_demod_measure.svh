@@ -99,6 +99,18 @@ class oc_demod_measure;
     return $sqrt(squares[name] / count[name]);
   endfunction
 
+  function longint unsigned samples(string name);
+    return count.exists(name) ? count[name] : 0;
+  endfunction
+
+  // Standard error of the mean, from the spread of the values
+  function real mean_error(string name);
+    real spread;
+    if (samples(name) < 2) return 0.0;
+    spread = (squares[name] - sum[name] * sum[name] / count[name]) / (count[name] - 1);
+    return spread > 0.0 ? $sqrt(spread / count[name]) : 0.0;
+  endfunction
+
   static function string modulation_name(int unsigned modulation);
     case (modulation)
       1:       return "8psk";
@@ -206,6 +218,7 @@ class oc_demod_measure;
     end
     errors[key] += bit_errors[carrier];
     bits[key] += bit_count[carrier];
+    if (bit_count[carrier] > 0) add({"burst_ber_", key}, bit_errors[carrier] / bit_count[carrier]);
     if (burst.last_beat_cycle >= 0) begin
       longint latency;
       latency = cycle - burst.last_beat_cycle;

@@ -9,7 +9,8 @@
 // limit of 0.512.
 class oc_demod_target_test extends oc_demod_test;
 
-  int unsigned carriers = 12;
+  int unsigned carriers     = 12;
+  int unsigned check_target = 1;
 
   function new(oc_demod_env env);
     super.new(env);
@@ -17,6 +18,7 @@ class oc_demod_target_test extends oc_demod_test;
 
   function void class0_plan(int unsigned span, real level_db);
     void'($value$plusargs("CARRIERS=%d", carriers));
+    void'($value$plusargs("TARGET=%d", check_target));
     env.plan.clear();
     for (int c = 0; c < int'(carriers); c++) begin
       env.plan.class_of[c*5] = 0;
@@ -29,6 +31,19 @@ class oc_demod_target_test extends oc_demod_test;
   // Allowed count of n events at one in a thousand
   static function int unsigned per_thousand(int unsigned n);
     return n / 1000;
+  endfunction
+
+  // A figure from fewer bursts than its target needs is no result. With
+  // +TARGET=0 a shortened run says so and checks the rest.
+  function bit enough(int unsigned bursts, int unsigned minimum);
+    if (bursts >= minimum) return 1;
+    if (check_target)
+      tb_error(tb_test_name, $sformatf("%0d bursts measured, the target needs %0d", bursts,
+                                       minimum));
+    else
+      $display("%s: target not checked, %0d bursts are below the %0d it needs", tb_test_name,
+               bursts, minimum);
+    return 0;
   endfunction
 
 endclass
@@ -52,12 +67,10 @@ class oc_demod_test_detect extends oc_demod_target_test;
   virtual function void check();
     int unsigned missed;
     missed = env.measure.present - env.measure.detected;
-    tb_figure("detect_missed_0dB", $sformatf("%0d/%0d", missed, env.measure.present));
-    if (missed > per_thousand(env.measure.present))
+    tb_figure("detect_missed_0dB", $sformatf("%0d of %0d bursts", missed, env.measure.present));
+    if (enough(env.measure.present, 1000) && missed > per_thousand(env.measure.present))
       tb_error("detect", $sformatf("%0d of %0d bursts missed at 0 dB", missed,
                                    env.measure.present));
-    if (env.measure.present < 1000)
-      $display("detect: %0d bursts, below the 1,000 the target is stated for", env.measure.present);
   endfunction
 
 endclass
@@ -79,15 +92,13 @@ class oc_demod_test_false_detect extends oc_demod_target_test;
   endfunction
 
   virtual function void check();
-    tb_figure("false_detect_noise", $sformatf("%0d/%0d", env.measure.false_detections,
+    tb_figure("false_detect_noise", $sformatf("%0d of %0d windows", env.measure.false_detections,
                                               env.measure.noise_windows));
-    if (env.measure.false_detections > per_thousand(env.measure.noise_windows))
+    if (enough(env.measure.noise_windows, 1000) &&
+        env.measure.false_detections > per_thousand(env.measure.noise_windows))
       tb_error("false_detect", $sformatf("%0d false detections in %0d noise windows",
                                          env.measure.false_detections,
                                          env.measure.noise_windows));
-    if (env.measure.noise_windows < 1000)
-      $display("false_detect: %0d windows, below the 1,000 the target is stated for",
-               env.measure.noise_windows);
   endfunction
 
 endclass
@@ -102,10 +113,10 @@ class oc_demod_test_estimation extends oc_demod_target_test;
   endfunction
 
   virtual function void set_defaults();
-    class0_plan(8, 6.0);
+    class0_plan(16, 6.0);
     env.plan.esn0_db = '{6.0};
-    superframes      = 2;
-    tb_max_cycles    = 6_000_000;
+    superframes      = 4;
+    tb_max_cycles    = 8_000_000;
   endfunction
 
   virtual function void check();
@@ -113,9 +124,11 @@ class oc_demod_test_estimation extends oc_demod_target_test;
     real freq;
     timing = env.measure.rms("timing_6.0");
     freq   = env.measure.rms("freq_6.0");
-    tb_figure("timing_rms_6dB_symbol", $sformatf("%0.4f", timing));
-    tb_figure("freq_rms_6dB_of_symbol_rate", $sformatf("%0.6f", freq));
-    if (env.measure.detected == 0) tb_error("estimation", "no burst detected");
+    tb_figure("timing_rms_6dB_symbol", $sformatf("%0.4f (%0d bursts)", timing,
+                                                 env.measure.samples("timing_6.0")));
+    tb_figure("freq_rms_6dB_of_symbol_rate", $sformatf("%0.6f (%0d bursts)", freq,
+                                                       env.measure.samples("freq_6.0")));
+    if (!enough(env.measure.detected, 500)) return;
     if (timing > 0.05) tb_error("estimation", $sformatf("timing RMS %0.4f symbol", timing));
     if (freq > 1.0e-3) tb_error("estimation", $sformatf("frequency RMS %0.6f", freq));
   endfunction
@@ -134,10 +147,10 @@ class oc_demod_test_esn0_sweep extends oc_demod_target_test;
   endfunction
 
   virtual function void set_defaults();
-    class0_plan(8, 15.0);
+    class0_plan(32, 15.0);
     env.plan.esn0_db = points;
-    superframes      = 3;
-    tb_max_cycles    = 8_000_000;
+    superframes      = 6;
+    tb_max_cycles    = 12_000_000;
   endfunction
 
   virtual function void check();
@@ -147,11 +160,9 @@ class oc_demod_test_esn0_sweep extends oc_demod_target_test;
       name  = {"esn0_", oc_demod_measure::esn0_name(points[i])};
       error = env.measure.mean(name);
       tb_figure({"esn0_mean_error_", oc_demod_measure::esn0_name(points[i]), "dB"},
-                $sformatf("%0.2f (%0d bursts)", error, env.measure.count.exists(name) ?
-                          env.measure.count[name] : 0));
-      if (!env.measure.count.exists(name))
-        tb_error("esn0", $sformatf("no OK burst at %0.1f dB", points[i]));
-      else if (error > 0.5 || error < -0.5)
+                $sformatf("%0.2f, standard error %0.2f (%0d bursts)", error,
+                          env.measure.mean_error(name), env.measure.samples(name)));
+      if (enough(env.measure.samples(name), 300) && (error > 0.5 || error < -0.5))
         tb_error("esn0", $sformatf("mean error %0.2f dB at %0.1f dB", error, points[i]));
     end
   endfunction
@@ -236,11 +247,11 @@ class oc_demod_test_ber extends oc_demod_target_test;
     if (modulation == 0 && (theory_db < 7.13 || theory_db > 7.53))
       tb_error("ber", $sformatf("ideal QPSK reaches 1e-2 at %0.2f dB, not 7.33 dB", theory_db));
 
-    class0_plan(4, theory_db + 1.0);
+    class0_plan(28, theory_db + 1.0);
     env.plan.esn0_db = '{theory_db + 1.0};
     env.plan.modcods = '{modulation};
-    superframes      = 1;
-    tb_max_cycles    = 4_000_000;
+    superframes      = 6;
+    tb_max_cycles    = 8_000_000;
   endfunction
 
   // A small LLR shift leaves almost no LLR at 0
@@ -256,10 +267,12 @@ class oc_demod_test_ber extends oc_demod_target_test;
     key  = {name, "_", oc_demod_measure::esn0_name(theory_db + 1.0)};
     ber  = env.measure.ber(key);
     tb_figure({"ber_", name, "_at_theory_plus_1dB"},
-              $sformatf("%0.5f at %0.2f dB (%0d bits)", ber, theory_db + 1.0,
+              $sformatf("%0.5f, standard error %0.5f, at %0.2f dB (%0d bursts, %0d bits)", ber,
+                        env.measure.mean_error({"burst_ber_", key}), theory_db + 1.0,
+                        env.measure.samples({"burst_ber_", key}),
                         env.measure.bits.exists(key) ? env.measure.bits[key] : 0));
     if (ber < 0.0) tb_error("ber", "no LLR beat measured");
-    else if (ber > 0.01)
+    else if (enough(env.measure.samples({"burst_ber_", key}), 1000) && ber > 0.01)
       tb_error("ber", $sformatf("%s bit error rate %0.5f at %0.2f dB, 1 dB above theory", name,
                                 ber, theory_db + 1.0));
   endfunction

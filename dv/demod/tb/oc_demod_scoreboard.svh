@@ -177,27 +177,29 @@ class oc_demod_scoreboard;
   endfunction
 
   // Of two twins, the LATE one stands for a LATE header and the other for
-  // any other header. The twin not taken is withdrawn.
-  function oc_demod_ref_group pick_twin(oc_demod_ref_group expected, oc_demod_seen_group seen);
-    oc_demod_ref_group chosen;
-    int                index;
-    bit                late;
-    if (expected.twin == null && !expected.twin_later) return expected;
-    late   = seen.header[61:59] == oc_demod_pkg::StatusLate;
-    chosen = expected;
+  // any other header
+  static function oc_demod_ref_group pick_twin(oc_demod_ref_group expected,
+                                               oc_demod_seen_group seen);
+    bit late;
+    late = seen.header[61:59] == oc_demod_pkg::StatusLate;
     if (expected.twin != null && (expected.status == oc_demod_pkg::StatusLate) != late)
-      chosen = expected.twin;
+      return expected.twin;
+    return expected;
+  endfunction
+
+  // The twin not taken is withdrawn
+  function void settle_twin(oc_demod_ref_group chosen);
+    int index;
+    if (chosen.twin == null && !chosen.twin_later) return;
     if (chosen.status == oc_demod_pkg::StatusLate) races_late++;
     else races_found++;
     chosen.matched = 1;
-    if (chosen.twin != null) begin
-      chosen.twin.withdrawn = 1;
-      index = find_handle(model.side[chosen.carrier], chosen.twin);
-      if (index >= 0) model.side[chosen.carrier].delete(index);
-      index = find_handle(model.in_order[chosen.carrier], chosen.twin);
-      if (index >= 0) model.in_order[chosen.carrier].delete(index);
-    end
-    return chosen;
+    if (chosen.twin == null) return;
+    chosen.twin.withdrawn = 1;
+    index = find_handle(model.side[chosen.carrier], chosen.twin);
+    if (index >= 0) model.side[chosen.carrier].delete(index);
+    index = find_handle(model.in_order[chosen.carrier], chosen.twin);
+    if (index >= 0) model.in_order[chosen.carrier].delete(index);
   endfunction
 
   function void match(int carrier);
@@ -215,16 +217,20 @@ class oc_demod_scoreboard;
         found = find_group(model.in_order[carrier], seen);
         if (found >= 0) expected = model.in_order[carrier][found];
       end
+
+      // A twin whose window is still open is waited for
       if (expected != null) begin
         expected = pick_twin(expected, seen);
         found    = find_handle(model.side[carrier], expected);
         if (found >= 0) model.side[carrier].delete(found);
         else begin
           found = find_handle(model.in_order[carrier], expected);
+          if (found < 0) expected = null;
           for (int i = 0; i < found; i++) skip(model.in_order[carrier][0], "before a later group");
           for (int i = 0; i < found; i++) void'(model.in_order[carrier].pop_front());
-          void'(model.in_order[carrier].pop_front());
+          if (found >= 0) void'(model.in_order[carrier].pop_front());
         end
+        if (expected != null) settle_twin(expected);
       end
 
       if (expected == null) begin

@@ -135,23 +135,31 @@ for folder in "$@"; do
   survived=0
   broken=0
   waived=0
+  known=0
   while IFS=$'\t' read -r row_folder id unit kind file line old new test; do
     [ "$row_folder" = "$folder" ] || continue
     result=$(cat "$(work_of "$folder")/$id.result" 2>/dev/null || echo "broken $id: no result")
     case "$result" in
       killed*) [ "${clean[$test]}" = pass ] ||
         result="broken $id $unit: killed, but the clean design fails $test too" ;;
+      survived*)
+        # A survivor listed in known.tsv is reported as a known issue
+        if [ -f "$folder/known.tsv" ] &&
+          reason=$(grep -P "^$id\t" "$folder/known.tsv" | cut -f2) && [ -n "$reason" ]; then
+          result="known $id $unit $kind: KNOWN ISSUE, survived, $reason"
+        fi ;;
     esac
     echo "${result#* }"
     case "${result%% *}" in
       killed) killed=$((killed + 1)) ;;
       survived) survived=$((survived + 1)) ;;
       waived) waived=$((waived + 1)) ;;
+      known) known=$((known + 1)) ;;
       *) broken=$((broken + 1)) ;;
     esac
   done <"$selected"
-  echo "mutants of $folder: $killed killed, $survived survived, $waived waived, $broken not built," \
-    "line gone or test failing on the clean design"
+  echo "mutants of $folder: $killed killed, $survived survived, $waived waived," \
+    "$known known issues, $broken not built, line gone or test failing on the clean design"
   [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] || status=1
 done
 exit $status

@@ -131,6 +131,7 @@ module oc_demod_ingest
   // storing:  beats of the window go into the ring
   // reached:  the last beat of the UW region is stored
   // ended:    the window ended, status holds why
+  // turn:     half of the burst store that holds the window's burst
   logic [Carriers-1:0] active;
   logic [Carriers-1:0] hit;
   logic [Carriers-1:0] storing;
@@ -139,6 +140,7 @@ module oc_demod_ingest
   logic [Carriers-1:0] region_sent;
   logic [Carriers-1:0] end_sent;
   logic [Carriers-1:0] busy;
+  logic [Carriers-1:0] turn;
   logic [ StatusW-1:0] status        [Carriers];
   logic [ WindowW-1:0] latched       [Carriers];
   logic [  ClassW-1:0] class_of      [Carriers];
@@ -161,7 +163,10 @@ module oc_demod_ingest
   logic                full;
   logic                follow;
   logic                gap;
+  logic                at_start;
+  logic                cut_ready;
   logic                start;
+  logic                restart;
   logic                store;
   logic                close_ok;
   logic                close_overrun;
@@ -184,16 +189,25 @@ module oc_demod_ingest
   assign follow = open && contiguous;
   assign gap = open && !contiguous;
 
-  // A window starts only on a carrier whose previous window and region are
-  // finished. A start refused here leaves the record in the burst table,
-  // where the bank close sweeps it out with status GAP. A source without
-  // skipped indices never meets the refusal, because a carrier's windows are
-  // at least 47 beats (1,175 cycles) apart, an end leaves within 64 cycles of
-  // the window's last beat, and a region queued 900 beats before the next
-  // start waits for at most about 64 regions of 40 cycles. A run of skipped
-  // indices that ends on the next window's first beat does meet it.
-  assign start         = beat_valid && !bad && lookup.info_present && !active[beat_carrier] &&
-      !busy[beat_carrier] && lookup_room && (offset == WindowStart - OffsetW'(settings.cfg.window));
+  // A window starts on a carrier whose last window has sent its end and
+  // region, or on the beat that cuts an open window by a skip. The cut sends
+  // the old window's end at once, and its region as skipped when the UW
+  // region was not reached. The cut is refused while the old window's lookup
+  // is unanswered or its region is queued or being searched, because a
+  // carrier holds one window and one region in flight. A refused start leaves
+  // the record in the burst table, where the bank close sweeps it out with
+  // status GAP. A carrier kept at its class rate never meets a refusal, as a
+  // skipped symbol still takes its period. Its windows are then at least 47
+  // beats (1,175 cycles) apart and an end leaves within 64 cycles of the last
+  // beat. A cut beat comes more than 900 symbol periods after the old
+  // window's start or its last UW beat, while a lookup answers within 200
+  // cycles and a region waits for at most about 64 regions of 40 cycles.
+  assign at_start = offset == WindowStart - OffsetW'(settings.cfg.window);
+  assign cut_ready = gap && hit[beat_carrier] && (region_sent[beat_carrier] ||
+      !reached[beat_carrier]);
+  assign start = beat_valid && !bad && lookup.info_present && !busy[beat_carrier] &&
+      (!active[beat_carrier] || cut_ready) && lookup_room && at_start;
+  assign restart = start && gap;
 
   assign store = (follow || start) && !full;
   assign close_ok = follow && !full && (offset == WindowLast + OffsetW'(beat_window));
@@ -331,23 +345,27 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   logic [Carriers-1:0] push_due;
   logic [Carriers-1:0] end_due;
+  logic                serve;
+  logic [CarrierW-1:0] serve_carrier;
   logic                push;
   logic [CarrierW-1:0] push_carrier;
   logic                close;
   logic [CarrierW-1:0] close_carrier;
 
-  assign push_due = active & hit & ~region_sent & (reached | ended);
+  // A carrier's next region waits until the skipped region of a cut window
+  // has been decided
+  assign push_due = active & hit & ~region_sent & (reached | ended) & ~busy;
   assign end_due  = active & hit & ended & ~end_sent;
 
   always_comb begin
-    push          = 1'b0;
-    push_carrier  = '0;
+    serve         = 1'b0;
+    serve_carrier = '0;
     close         = 1'b0;
     close_carrier = '0;
     for (int c = Carriers - 1; c >= 0; c--) begin
       if (push_due[c]) begin
-        push         = 1'b1;
-        push_carrier = CarrierW'(c);
+        serve         = 1'b1;
+        serve_carrier = CarrierW'(c);
       end
       if (end_due[c]) begin
         close         = 1'b1;
@@ -356,16 +374,58 @@ module oc_demod_ingest
     end
   end
 
+  // Old window of a cut, held for one cycle. In that cycle the pipeline is
+  // shown the new window's base as the carrier's stored count, so that it has
+  // the old window's end before it can read the new window's first beat.
+  logic [Carriers-1:0] cut;
+  logic [CarrierW-1:0] cut_carrier;
+  logic                cut_skip;
+  logic [  CountW-1:0] cut_base;
+  logic [ WindowW-1:0] cut_window;
+  logic [  ClassW-1:0] cut_class;
+  logic                cut_turn;
+  logic                cut_push;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window.end_valid <= 1'b0;
+      cut      <= '0;
+      cut_skip <= 1'b0;
     end else begin
-      window.end_valid <= close;
+      cut      <= restart ? (Carriers'(1) << beat_carrier) : '0;
+      cut_skip <= restart && !region_sent[beat_carrier];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (close) begin
+    if (restart) begin
+      cut_carrier <= beat_carrier;
+      cut_base    <= base[beat_carrier];
+      cut_window  <= beat_window;
+      cut_class   <= class_of[beat_carrier];
+      cut_turn    <= turn[beat_carrier];
+    end
+  end
+
+  // The cut's skipped region goes ahead of the regions due
+  assign cut_push     = cut_skip;
+  assign push         = cut_push || serve;
+  assign push_carrier = cut_push ? cut_carrier : serve_carrier;
+
+  // The cut's end goes ahead of the ends due
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window.end_valid <= 1'b0;
+    end else begin
+      window.end_valid <= close || restart;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      window.end_carrier <= beat_carrier;
+      window.end_count   <= beat_stored;
+      window.end_status  <= StatusGap;
+    end else if (close) begin
       window.end_carrier <= close_carrier;
       window.end_count   <= stored[close_carrier];
       window.end_status  <= status[close_carrier];
@@ -385,6 +445,7 @@ module oc_demod_ingest
       region_sent <= '0;
       end_sent    <= '0;
       busy        <= '0;
+      turn        <= '0;
       for (int c = 0; c < Carriers; c++) begin
         stored[c] <= '0;
       end
@@ -400,9 +461,9 @@ module oc_demod_ingest
         beat_here   = beat_valid && (beat_carrier == CarrierW'(c));
         answer_here = answer_valid && (answer_carrier == CarrierW'(c));
         done_here   = region.done && (region.done_carrier == CarrierW'(c));
-        push_here   = push && (push_carrier == CarrierW'(c));
-        close_here  = close && (close_carrier == CarrierW'(c));
-        closing     = beat_here && (gap || close_ok || close_overrun);
+        push_here   = serve && !cut_push && (serve_carrier == CarrierW'(c));
+        close_here  = close && !restart && (close_carrier == CarrierW'(c));
+        closing     = beat_here && !start && (gap || close_ok || close_overrun);
 
         // Window start
         if (beat_here && start) begin
@@ -414,6 +475,7 @@ module oc_demod_ingest
           region_sent[c] <= 1'b0;
           end_sent[c]    <= 1'b0;
           status[c]      <= full ? StatusOverrun : StatusOk;
+          turn[c]        <= !turn[c];
           latched[c]     <= settings.cfg.window;
           class_of[c]    <= lookup.info_class;
           window_sf[c]   <= beat_sf;
@@ -433,7 +495,7 @@ module oc_demod_ingest
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
           status[c]  <= gap ? StatusGap : (close_overrun ? StatusOverrun : StatusOk);
-        end else if (done_here && !region.done_detected && storing[c]) begin
+        end else if (done_here && !region.done_detected && storing[c] && region_sent[c]) begin
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
           status[c]  <= StatusMissed;
@@ -458,6 +520,8 @@ module oc_demod_ingest
         if (push_here) begin
           region_sent[c] <= 1'b1;
           busy[c]        <= 1'b1;
+        end else if (cut_push && cut[c]) begin
+          busy[c] <= 1'b1;
         end else if (done_here) begin
           busy[c] <= 1'b0;
         end
@@ -474,33 +538,39 @@ module oc_demod_ingest
 
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      window.stored[c] = stored[c];
+      window.stored[c] = cut[c] ? base[c] : stored[c];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Burst store
   // ---------------------------------------------------------------------------
-  // The burst of a window stays here from its answer to its region, since a
-  // carrier's next window cannot start while its region is out.
+  // The burst of a window stays here from its answer to its region. A
+  // carrier's windows take turns in two halves, because the window started
+  // by a cut can be answered while the old window's skipped region is queued.
   logic pop;
   logic pop_any;
   logic [ClassW-1:0] pop_class;
   logic [CarrierW-1:0] pop_carrier;
-  burst_t stored_burst;
+  logic answer_turn;
+  burst_t stored_burst[2];
 
-  oc_ram_1r1w #(
-      .Depth(Carriers),
-      .Width($bits(burst_t))
-  ) u_bursts (
-      .clk  (clk),
-      .re   (pop),
-      .raddr(pop_carrier),
-      .rdata(stored_burst),
-      .we   (answer_keep),
-      .waddr(answer_carrier),
-      .wdata(answer_burst)
-  );
+  assign answer_turn = turn[answer_carrier];
+
+  for (genvar half = 0; half < 2; half++) begin : g_bursts
+    oc_ram_1r1w #(
+        .Depth(Carriers),
+        .Width($bits(burst_t))
+    ) u_bursts (
+        .clk  (clk),
+        .re   (pop),
+        .raddr(pop_carrier),
+        .rdata(stored_burst[half]),
+        .we   (answer_keep && (answer_turn == 1'(half))),
+        .waddr(answer_carrier),
+        .wdata(answer_burst)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Region queue
@@ -515,7 +585,7 @@ module oc_demod_ingest
   logic [CarrierW-1:0] next_carrier[Carriers];
   logic [ClassW-1:0] push_class;
 
-  assign push_class = class_of[push_carrier];
+  assign push_class = cut_push ? cut_class : class_of[serve_carrier];
 
   always_comb begin
     pop_any   = 1'b0;
@@ -570,10 +640,54 @@ module oc_demod_ingest
   end
 
   // ---------------------------------------------------------------------------
+  // Region entries
+  // ---------------------------------------------------------------------------
+  // A region's fields are kept from its push, since a cut lets the carrier's
+  // next window start while the region is queued
+  typedef struct packed {
+    logic [CountW-1:0]  base;
+    logic [WindowW-1:0] window;
+    logic               skip;
+    logic [StatusW-1:0] status;
+    logic               turn;
+  } region_entry_t;
+
+  region_entry_t push_entry;
+  region_entry_t region_entry;
+
+  always_comb begin
+    if (cut_push) begin
+      push_entry.base   = cut_base;
+      push_entry.window = cut_window;
+      push_entry.skip   = 1'b1;
+      push_entry.status = StatusGap;
+      push_entry.turn   = cut_turn;
+    end else begin
+      push_entry.base   = base[serve_carrier];
+      push_entry.window = latched[serve_carrier];
+      push_entry.skip   = !reached[serve_carrier];
+      push_entry.status = status[serve_carrier];
+      push_entry.turn   = turn[serve_carrier];
+    end
+  end
+
+  oc_ram_1r1w #(
+      .Depth(Carriers),
+      .Width($bits(region_entry_t))
+  ) u_regions (
+      .clk  (clk),
+      .re   (pop),
+      .raddr(pop_carrier),
+      .rdata(region_entry),
+      .we   (push),
+      .waddr(push_carrier),
+      .wdata(push_entry)
+  );
+
+  // ---------------------------------------------------------------------------
   // Region output
   // ---------------------------------------------------------------------------
-  logic   [StatusW-1:0] region_status;
-  burst_t               region_burst;
+  burst_t region_burst;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -588,19 +702,19 @@ module oc_demod_ingest
   always_ff @(posedge clk) begin
     if (pop) begin
       region.carrier <= pop_carrier;
-      region.base    <= base[pop_carrier];
-      region.window  <= latched[pop_carrier];
-      region.skip    <= !reached[pop_carrier];
-      region_status  <= status[pop_carrier];
     end
   end
+
+  assign region.base   = region_entry.base;
+  assign region.window = region_entry.window;
+  assign region.skip   = region_entry.skip;
 
   // A skipped burst is settled by its window's end (GAP or OVERRUN), and the
   // pipeline writes its header and trailer with the status of its entry
   always_comb begin
-    region_burst = stored_burst;
-    if (region.skip) begin
-      region_burst.status = region_status;
+    region_burst = stored_burst[region_entry.turn];
+    if (region_entry.skip) begin
+      region_burst.status = region_entry.status;
     end
   end
 

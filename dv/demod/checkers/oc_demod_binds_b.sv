@@ -40,6 +40,7 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .stored            (stored),
     .base              (base),
     .tail              (window.tail),
+    .shown             (window.stored),
     .beat_carrier_valid(beat_valid),
     .beat_carrier      (beat_carrier),
     .start             (start),
@@ -66,7 +67,8 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .done              (region.done),
     .done_carrier      (region.done_carrier),
     .end_valid         (window.end_valid),
-    .end_carrier       (window.end_carrier)
+    .end_carrier       (window.end_carrier),
+    .end_count         (window.end_count)
 );
 
 bind oc_demod_ingest oc_if_checker #(

@@ -23,6 +23,7 @@ module oc_demod_ingest_checker
     input logic [  CountW-1:0] stored     [Carriers],
     input logic [  CountW-1:0] base       [Carriers],
     input logic [  CountW-1:0] tail       [Carriers],
+    input logic [  CountW-1:0] shown      [Carriers],
 
     // Beat decision
     input logic                beat_carrier_valid,
@@ -57,7 +58,8 @@ module oc_demod_ingest_checker
 
     // Window ends
     input logic                end_valid,
-    input logic [CarrierW-1:0] end_carrier
+    input logic [CarrierW-1:0] end_carrier,
+    input logic [  CountW-1:0] end_count
 );
 
   localparam logic [CountW-1:0] RingFull = CountW'(RingDepth);
@@ -125,13 +127,28 @@ module oc_demod_ingest_checker
   logic [Carriers-1:0] kept;
   logic [Carriers-1:0] pushed;
   logic [Carriers-1:0] closed;
+  logic                cut;
+  logic                cut_pushed;
+  logic                cut_q;
+  logic [CarrierW-1:0] cut_carrier_q;
+  logic                own_push;
+  logic                own_end;
+
+  // A start on a carrier whose kept window has not sent its region and end
+  // cuts that window, which sends them in the next cycle
+  assign cut = start && kept[beat_carrier] && !(pushed[beat_carrier] && closed[beat_carrier]);
+  assign cut_pushed = pushed[beat_carrier];
+  assign own_push = push && !(cut_q && (push_carrier == cut_carrier_q));
+  assign own_end = end_valid && !(cut_q && (end_carrier == cut_carrier_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept   <= '0;
       pushed <= '0;
       closed <= '0;
+      cut_q  <= 1'b0;
     end else begin
+      cut_q <= cut;
       if (start) begin
         kept[beat_carrier]   <= 1'b0;
         pushed[beat_carrier] <= 1'b0;
@@ -140,12 +157,18 @@ module oc_demod_ingest_checker
       if (answer_keep) begin
         kept[answer_carrier] <= 1'b1;
       end
-      if (push) begin
+      if (own_push) begin
         pushed[push_carrier] <= 1'b1;
       end
-      if (end_valid) begin
+      if (own_end) begin
         closed[end_carrier] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cut) begin
+      cut_carrier_q <= beat_carrier;
     end
   end
 
@@ -158,21 +181,51 @@ module oc_demod_ingest_checker
   else $error("%m: second end of one window, carrier %0d", $sampled(end_carrier));
 
   a_push_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> kept[push_carrier])
+  assert property (@(posedge clk) disable iff (!rst_n) own_push |-> kept[push_carrier])
   else $error("%m: region of a window without a burst, carrier %0d", $sampled(push_carrier));
 
   a_end_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> kept[end_carrier])
+  assert property (@(posedge clk) disable iff (!rst_n) own_end |-> kept[end_carrier])
   else $error("%m: end of a window without a burst, carrier %0d", $sampled(end_carrier));
 
-  a_finished_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start && kept[beat_carrier] |-> pushed[beat_carrier] && closed[beat_carrier])
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy[beat_carrier])
+  else $error("%m: carrier %0d starts a window while a region is out", $sampled(beat_carrier));
+
+  a_cut_open :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> storing[beat_carrier])
   else
     $error(
         "%m: carrier %0d starts a window before the last one sent its region and end",
         $sampled(
             beat_carrier
+        )
+    );
+
+  a_cut_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut |=> end_valid && (end_carrier == cut_carrier_q))
+  else $error("%m: window of carrier %0d cut without its end", $sampled(cut_carrier_q));
+
+  a_cut_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut && !cut_pushed |=> push && (push_carrier == cut_carrier_q))
+  else $error("%m: window of carrier %0d cut without its region", $sampled(cut_carrier_q));
+
+  // The pipeline must see no beat past a window's end before the end itself
+  a_end_before_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> shown[end_carrier] == end_count)
+  else
+    $error(
+        "%m: carrier %0d shows %0d beats stored with its window end at %0d",
+        $sampled(
+            end_carrier
+        ),
+        $sampled(
+            shown[end_carrier]
+        ),
+        $sampled(
+            end_count
         )
     );
 

@@ -107,6 +107,17 @@ serves class 0 first and keeps arrival order within a class. A window cut
 before that point still queues an entry marked as skipped, so the burst keeps
 its place in its carrier's order.
 
+A skip that lands on the next window's first beat cuts the open window and
+starts the next one with the same beat. The old window's end leaves in the
+next cycle, ahead of other ends, and its skipped region is queued with it
+when the UW region was not reached. For that cycle the stored count shown to
+the symbol pipeline leaves out the new beat, so the pipeline has the old
+window's end before it can read past it. Each queued region keeps its fields
+from its push, and a carrier's bursts alternate between two halves of the
+burst store, so the new window cannot overwrite the old region. The cut is
+refused while the old window's lookup is unanswered or its region is still
+queued or searched, which a carrier kept at its class rate never meets.
+
 3.3 UW Engine
 -------------
 
@@ -164,6 +175,8 @@ Estimates       uw       64 entries                      Written by the engine o
 Symbol state    track    64 entries                      1R1W with forwarding
 NCO state       track    64 entries in flops             Written by the pilot loop only
 Window state    ingest   64 entries                      Written by the ingest only
+Burst store     ingest   2 halves of 64 x 65 bits        1R1W each
+Region entries  ingest   64 x 25 bits                    1R1W
 Output queue    out      512 x 71 bits                   1R1W
 Report queue    out      64 x 64 bits                    1R1W
 =============== ======== =============================== ==================================

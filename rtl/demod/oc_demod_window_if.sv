@@ -5,7 +5,10 @@
 // stored counts the beats written to each carrier's ring since reset. A
 // window end gives the count after its last stored beat and its status (OK
 // for a full window, GAP or OVERRUN for one cut short, MISSED when the engine
-// found no UW). tail is the symbol pipeline's oldest unread beat per carrier.
+// found no UW). No count past a window's end is shown before that end, so in
+// the cycle of an end sent at a cut the count leaves out the beat that started
+// the next window. tail is the symbol pipeline's oldest unread beat per
+// carrier.
 interface oc_demod_window_if;
   import oc_demod_pkg::*;
 

@@ -135,6 +135,7 @@ module oc_demod_ingest
   // storing:  beats of the window go into the ring
   // reached:  the last beat of the UW region is stored
   // ended:    the window ended, status holds why
+  // turn:     half of the burst store that holds the window's burst
   logic [Carriers-1:0] active;
   logic [Carriers-1:0] hit;
   logic [Carriers-1:0] storing;
@@ -143,6 +144,7 @@ module oc_demod_ingest
   logic [Carriers-1:0] region_sent;
   logic [Carriers-1:0] end_sent;
   logic [Carriers-1:0] busy;
+  logic [Carriers-1:0] turn;
   logic [ StatusW-1:0] status           [Carriers];
   logic [ WindowW-1:0] latched          [Carriers];
   logic [  ClassW-1:0] class_of         [Carriers];
@@ -164,7 +166,9 @@ module oc_demod_ingest
   logic                full;
   logic                follow;
   logic                gap;
+  logic                at_start;
   logic                start;
+  logic                restart;
   logic                store;
   logic                at_region_last;
   logic                at_window_last;
@@ -173,17 +177,27 @@ module oc_demod_ingest
   logic                beat_storing;
   logic [  SfTagW-1:0] beat_window_sf;
   logic [ SymbolW-1:0] beat_next_symbol;
-  logic                beat_active;
-  logic                beat_busy;
+  logic                beat_free;
+  logic                beat_cuttable;
+  logic                beat_region_sent;
+  logic [  CountW-1:0] beat_base;
+  logic [  ClassW-1:0] beat_class;
+  logic                beat_turn;
 
+  // A carrier is free for a start when its last window and region are done,
+  // and cuttable when its open window has its answer and no region out
   always_comb begin
     beat_window      = '0;
     beat_stored      = '0;
     beat_storing     = 1'b0;
     beat_window_sf   = '0;
     beat_next_symbol = '0;
-    beat_active      = 1'b0;
-    beat_busy        = 1'b0;
+    beat_free        = 1'b0;
+    beat_cuttable    = 1'b0;
+    beat_region_sent = 1'b0;
+    beat_base        = '0;
+    beat_class       = '0;
+    beat_turn        = 1'b0;
     for (int c = 0; c < Carriers; c++) begin
       if (beat_here[c]) begin
         beat_window      = beat_window | latched[c];
@@ -191,8 +205,12 @@ module oc_demod_ingest
         beat_storing     = beat_storing | storing[c];
         beat_window_sf   = beat_window_sf | window_sf[c];
         beat_next_symbol = beat_next_symbol | next_symbol[c];
-        beat_active      = beat_active | active[c];
-        beat_busy        = beat_busy | busy[c];
+        beat_free        = beat_free | (!active[c] && !busy[c]);
+        beat_cuttable    = beat_cuttable | (hit[c] && (region_sent[c] || !reached[c]) && !busy[c]);
+        beat_region_sent = beat_region_sent | region_sent[c];
+        beat_base        = beat_base | base[c];
+        beat_class       = beat_class | class_of[c];
+        beat_turn        = beat_turn | turn[c];
       end
     end
   end
@@ -222,16 +240,23 @@ module oc_demod_ingest
   assign follow = open && contiguous;
   assign gap = open && !contiguous;
 
-  // A window starts only on a carrier whose previous window and region are
-  // finished. A start refused here leaves the record in the burst table,
-  // where the bank close sweeps it out with status GAP. A source without
-  // skipped indices never meets the refusal, because a carrier's windows are
-  // at least 47 beats (1,175 cycles) apart, an end leaves within 64 cycles of
-  // the window's last beat, and a region queued 900 beats before the next
-  // start waits for at most about 64 regions of 40 cycles. A run of skipped
-  // indices that ends on the next window's first beat does meet it.
-  assign start         = beat_valid && !bad && lookup.info_present && !beat_active &&
-      !beat_busy && lookup_room && (offset == WindowStart - OffsetW'(settings.cfg.window));
+  // A window starts on a carrier whose last window has sent its end and
+  // region, or on the beat that cuts an open window by a skip. The cut sends
+  // the old window's end at once, and its region as skipped when the UW
+  // region was not reached. The cut is refused while the old window's lookup
+  // is unanswered or its region is queued or being searched, because a
+  // carrier holds one window and one region in flight. A refused start leaves
+  // the record in the burst table, where the bank close sweeps it out with
+  // status GAP. A carrier kept at its class rate never meets a refusal, as a
+  // skipped symbol still takes its period. Its windows are then at least 47
+  // beats (1,175 cycles) apart and an end leaves within 64 cycles of the last
+  // beat. A cut beat comes more than 900 symbol periods after the old
+  // window's start or its last UW beat, while a lookup answers within 200
+  // cycles and a region waits for at most about 64 regions of 40 cycles.
+  assign at_start = offset == WindowStart - OffsetW'(settings.cfg.window);
+  assign start = beat_valid && !bad && lookup.info_present && lookup_room && at_start &&
+      (beat_free || (beat_cuttable && gap));
+  assign restart = start && gap;
 
   assign store = (follow || start) && !full;
   assign at_region_last = offset == RegionLast + OffsetW'(beat_window);
@@ -393,30 +418,74 @@ module oc_demod_ingest
   logic [Carriers-1:0] end_due;
   logic [Carriers-1:0] push_first;
   logic [Carriers-1:0] close_first;
+  logic                serve;
   logic                push;
   logic [CarrierW-1:0] push_carrier;
   logic                close;
   logic [CarrierW-1:0] close_carrier;
 
-  assign push_due      = active & hit & ~region_sent & (reached | ended);
+  // A carrier's next region waits until the skipped region of a cut window
+  // has been searched
+  assign push_due      = active & hit & ~region_sent & (reached | ended) & ~busy;
   assign end_due       = active & hit & ended & ~end_sent;
   assign push_first    = lowest(push_due);
   assign close_first   = lowest(end_due);
-  assign push          = push_due != '0;
+  assign serve         = push_due != '0;
   assign close         = end_due != '0;
-  assign push_carrier  = index_of(push_first);
   assign close_carrier = index_of(close_first);
+
+  // Old window of a cut, held for one cycle. In that cycle the pipeline is
+  // shown the new window's base as the carrier's stored count, so that it has
+  // the old window's end before it can read the new window's first beat.
+  // The fields are taken at every beat to keep the late start off their
+  // enables, and are used only in the cycle after a cut.
+  logic [Carriers-1:0] cut;
+  logic                cut_push;
+  logic [CarrierW-1:0] cut_carrier;
+  logic [  CountW-1:0] cut_base;
+  logic [ WindowW-1:0] cut_window;
+  logic [  ClassW-1:0] cut_class;
+  logic                cut_turn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window.end_valid <= 1'b0;
+      cut      <= '0;
+      cut_push <= 1'b0;
     end else begin
-      window.end_valid <= close;
+      cut      <= restart ? beat_here : '0;
+      cut_push <= restart && !beat_region_sent;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (close) begin
+    if (beat_valid) begin
+      cut_carrier <= beat_carrier;
+      cut_base    <= beat_base;
+      cut_window  <= beat_window;
+      cut_class   <= beat_class;
+      cut_turn    <= beat_turn;
+    end
+  end
+
+  // The cut's skipped region goes ahead of the regions due
+  assign push         = cut_push || serve;
+  assign push_carrier = cut_push ? cut_carrier : index_of(push_first);
+
+  // The cut's end goes ahead of the ends due
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window.end_valid <= 1'b0;
+    end else begin
+      window.end_valid <= close || restart;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      window.end_carrier <= beat_carrier;
+      window.end_count   <= beat_stored;
+      window.end_status  <= StatusGap;
+    end else if (close) begin
       window.end_carrier <= close_carrier;
       window.end_count   <= stored[close_carrier];
       window.end_status  <= status[close_carrier];
@@ -436,6 +505,7 @@ module oc_demod_ingest
       region_sent <= '0;
       end_sent    <= '0;
       busy        <= '0;
+      turn        <= '0;
       for (int c = 0; c < Carriers; c++) begin
         stored[c] <= '0;
       end
@@ -455,9 +525,9 @@ module oc_demod_ingest
         full_here   = ring_full[c];
         answer_here = answer_valid && (answer_carrier == CarrierW'(c));
         done_here   = region.done && (region.done_carrier == CarrierW'(c));
-        push_here   = push_first[c];
-        close_here  = close_first[c];
-        closing     = beat_now && (gap || (follow && (full_here || at_window_last)));
+        push_here   = push_first[c] && !cut_push;
+        close_here  = close_first[c] && !restart;
+        closing     = beat_now && !start && (gap || (follow && (full_here || at_window_last)));
 
         // Window start
         if (beat_now && start) begin
@@ -469,6 +539,7 @@ module oc_demod_ingest
           region_sent[c] <= 1'b0;
           end_sent[c]    <= 1'b0;
           status[c]      <= full_here ? StatusOverrun : StatusOk;
+          turn[c]        <= !turn[c];
           latched[c]     <= settings.cfg.window;
           class_of[c]    <= lookup.info_class;
           window_sf[c]   <= beat_sf;
@@ -488,7 +559,7 @@ module oc_demod_ingest
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
           status[c]  <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
-        end else if (done_here && !region.done_detected && storing[c]) begin
+        end else if (done_here && !region.done_detected && storing[c] && region_sent[c]) begin
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
           status[c]  <= StatusMissed;
@@ -513,6 +584,8 @@ module oc_demod_ingest
         if (push_here) begin
           region_sent[c] <= 1'b1;
           busy[c]        <= 1'b1;
+        end else if (cut_push && cut[c]) begin
+          busy[c] <= 1'b1;
         end else if (done_here) begin
           busy[c] <= 1'b0;
         end
@@ -529,33 +602,39 @@ module oc_demod_ingest
 
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      window.stored[c] = stored[c];
+      window.stored[c] = cut[c] ? base[c] : stored[c];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Burst store
   // ---------------------------------------------------------------------------
-  // The burst of a window stays here from its answer to its region, since a
-  // carrier's next window cannot start while its region is out.
+  // The burst of a window stays here from its answer to its region. A
+  // carrier's windows take turns in two halves, because the window started
+  // by a cut can be answered while the old window's skipped region is queued.
   logic pop;
   logic pop_any;
   logic [ClassW-1:0] pop_class;
   logic [CarrierW-1:0] pop_carrier;
-  burst_t stored_burst;
+  logic answer_turn;
+  burst_t stored_burst[2];
 
-  oc_ram_1r1w #(
-      .Depth(Carriers),
-      .Width($bits(burst_t))
-  ) u_bursts (
-      .clk  (clk),
-      .re   (pop),
-      .raddr(pop_carrier),
-      .rdata(stored_burst),
-      .we   (answer_keep),
-      .waddr(answer_carrier),
-      .wdata(answer_burst)
-  );
+  assign answer_turn = turn[answer_carrier];
+
+  for (genvar half = 0; half < 2; half++) begin : g_bursts
+    oc_ram_1r1w #(
+        .Depth(Carriers),
+        .Width($bits(burst_t))
+    ) u_bursts (
+        .clk  (clk),
+        .re   (pop),
+        .raddr(pop_carrier),
+        .rdata(stored_burst[half]),
+        .we   (answer_keep && (answer_turn == 1'(half))),
+        .waddr(answer_carrier),
+        .wdata(answer_burst)
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Region queue
@@ -571,9 +650,9 @@ module oc_demod_ingest
   logic [ClassW-1:0] push_class;
 
   always_comb begin
-    push_class = '0;
+    push_class = cut_push ? cut_class : '0;
     for (int c = 0; c < Carriers; c++) begin
-      if (push_first[c]) begin
+      if (push_first[c] && !cut_push) begin
         push_class = push_class | class_of[c];
       end
     end
@@ -632,10 +711,59 @@ module oc_demod_ingest
   end
 
   // ---------------------------------------------------------------------------
+  // Region entries
+  // ---------------------------------------------------------------------------
+  // A region's fields are kept from its push, since a cut lets the carrier's
+  // next window start while the region is queued
+  typedef struct packed {
+    logic [CountW-1:0]  base;
+    logic [WindowW-1:0] window;
+    logic               skip;
+    logic [StatusW-1:0] status;
+    logic               turn;
+  } region_entry_t;
+
+  region_entry_t push_entry;
+  region_entry_t region_entry;
+
+  always_comb begin
+    if (cut_push) begin
+      push_entry.base   = cut_base;
+      push_entry.window = cut_window;
+      push_entry.skip   = 1'b1;
+      push_entry.status = StatusGap;
+      push_entry.turn   = cut_turn;
+    end else begin
+      push_entry = '0;
+      for (int c = 0; c < Carriers; c++) begin
+        if (push_first[c]) begin
+          push_entry.base   = push_entry.base | base[c];
+          push_entry.window = push_entry.window | latched[c];
+          push_entry.skip   = push_entry.skip | !reached[c];
+          push_entry.status = push_entry.status | status[c];
+          push_entry.turn   = push_entry.turn | turn[c];
+        end
+      end
+    end
+  end
+
+  oc_ram_1r1w #(
+      .Depth(Carriers),
+      .Width($bits(region_entry_t))
+  ) u_regions (
+      .clk  (clk),
+      .re   (pop),
+      .raddr(pop_carrier),
+      .rdata(region_entry),
+      .we   (push),
+      .waddr(push_carrier),
+      .wdata(push_entry)
+  );
+
+  // ---------------------------------------------------------------------------
   // Region output
   // ---------------------------------------------------------------------------
-  logic   [StatusW-1:0] region_status;
-  burst_t               region_burst;
+  burst_t region_burst;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -650,19 +778,19 @@ module oc_demod_ingest
   always_ff @(posedge clk) begin
     if (pop) begin
       region.carrier <= pop_carrier;
-      region.base    <= base[pop_carrier];
-      region.window  <= latched[pop_carrier];
-      region.skip    <= !reached[pop_carrier];
-      region_status  <= status[pop_carrier];
     end
   end
+
+  assign region.base   = region_entry.base;
+  assign region.window = region_entry.window;
+  assign region.skip   = region_entry.skip;
 
   // A skipped burst is settled by its window's end (GAP or OVERRUN), and the
   // pipeline writes its header and trailer with the status of its entry
   always_comb begin
-    region_burst = stored_burst;
-    if (region.skip) begin
-      region_burst.status = region_status;
+    region_burst = stored_burst[region_entry.turn];
+    if (region_entry.skip) begin
+      region_burst.status = region_entry.status;
     end
   end
 

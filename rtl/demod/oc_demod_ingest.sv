@@ -436,10 +436,12 @@ module oc_demod_ingest
 
   // Old window of a cut, held for one cycle. In that cycle the pipeline is
   // shown the new window's base as the carrier's stored count, so that it has
-  // the old window's end before it can read the new window's first beat.
-  // The fields are taken at every beat to keep the late start off their
-  // enables, and are used only in the cycle after a cut.
+  // the old window's end before it can read the new window's first beat. The
+  // old fields are taken at every beat to keep the late start off their
+  // enables. cut only selects the shown count and cut_region marks a skipped
+  // region, so that each keeps a small load.
   logic [Carriers-1:0] cut;
+  logic [Carriers-1:0] cut_region;
   logic                cut_push;
   logic [CarrierW-1:0] cut_carrier;
   logic [  CountW-1:0] cut_base;
@@ -449,11 +451,13 @@ module oc_demod_ingest
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cut      <= '0;
-      cut_push <= 1'b0;
+      cut        <= '0;
+      cut_region <= '0;
+      cut_push   <= 1'b0;
     end else begin
-      cut      <= restart ? beat_here : '0;
-      cut_push <= restart && !beat_region_sent;
+      cut        <= restart ? beat_here : '0;
+      cut_region <= (restart && !beat_region_sent) ? beat_here : '0;
+      cut_push   <= restart && !beat_region_sent;
     end
   end
 
@@ -584,7 +588,7 @@ module oc_demod_ingest
         if (push_here) begin
           region_sent[c] <= 1'b1;
           busy[c]        <= 1'b1;
-        end else if (cut_push && cut[c]) begin
+        end else if (cut_region[c]) begin
           busy[c] <= 1'b1;
         end else if (done_here) begin
           busy[c] <= 1'b0;
@@ -714,7 +718,8 @@ module oc_demod_ingest
   // Region entries
   // ---------------------------------------------------------------------------
   // A region's fields are kept from its push, since a cut lets the carrier's
-  // next window start while the region is queued
+  // next window start while the region is queued. Each carrier writes its
+  // own entry from its own state, so that the push needs no address decode.
   typedef struct packed {
     logic [CountW-1:0]  base;
     logic [WindowW-1:0] window;
@@ -723,42 +728,32 @@ module oc_demod_ingest
     logic               turn;
   } region_entry_t;
 
-  region_entry_t push_entry;
+  region_entry_t entry[Carriers];
   region_entry_t region_entry;
 
-  always_comb begin
-    if (cut_push) begin
-      push_entry.base   = cut_base;
-      push_entry.window = cut_window;
-      push_entry.skip   = 1'b1;
-      push_entry.status = StatusGap;
-      push_entry.turn   = cut_turn;
-    end else begin
-      push_entry = '0;
-      for (int c = 0; c < Carriers; c++) begin
-        if (push_first[c]) begin
-          push_entry.base   = push_entry.base | base[c];
-          push_entry.window = push_entry.window | latched[c];
-          push_entry.skip   = push_entry.skip | !reached[c];
-          push_entry.status = push_entry.status | status[c];
-          push_entry.turn   = push_entry.turn | turn[c];
-        end
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Carriers; c++) begin
+      if (cut_region[c]) begin
+        entry[c].base   <= cut_base;
+        entry[c].window <= cut_window;
+        entry[c].skip   <= 1'b1;
+        entry[c].status <= StatusGap;
+        entry[c].turn   <= cut_turn;
+      end else if (push_first[c] && !cut_push) begin
+        entry[c].base   <= base[c];
+        entry[c].window <= latched[c];
+        entry[c].skip   <= !reached[c];
+        entry[c].status <= status[c];
+        entry[c].turn   <= turn[c];
       end
     end
   end
 
-  oc_ram_1r1w #(
-      .Depth(Carriers),
-      .Width($bits(region_entry_t))
-  ) u_regions (
-      .clk  (clk),
-      .re   (pop),
-      .raddr(pop_carrier),
-      .rdata(region_entry),
-      .we   (push),
-      .waddr(push_carrier),
-      .wdata(push_entry)
-  );
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      region_entry <= entry[pop_carrier];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Region output

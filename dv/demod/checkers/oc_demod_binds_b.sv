@@ -55,6 +55,7 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .rsp_valid         (lookup.rsp_valid),
     .push              (push),
     .push_carrier      (push_carrier),
+    .entry_cut         (cut_region),
     .push_class        (push_class),
     .pop               (pop),
     .pop_carrier       (pop_carrier),

@@ -44,6 +44,7 @@ module oc_demod_ingest_checker
     // Region queue
     input logic                push,
     input logic [CarrierW-1:0] push_carrier,
+    input logic [Carriers-1:0] entry_cut,
     input logic [  ClassW-1:0] push_class,
     input logic                pop,
     input logic [CarrierW-1:0] pop_carrier,
@@ -211,6 +212,13 @@ module oc_demod_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       cut && !cut_pushed |=> push && (push_carrier == cut_carrier_q))
   else $error("%m: window of carrier %0d cut without its region", $sampled(cut_carrier_q));
+
+  // A skipped region of a cut writes the region entry of the pushed carrier only
+  a_cut_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_cut != '0 |-> push && (entry_cut == (Carriers'(1) << push_carrier)))
+  else
+    $error("%m: cut region entry written beside the push of carrier %0d", $sampled(push_carrier));
 
   // The pipeline must see no beat past a window's end before the end itself
   a_end_before_beats :

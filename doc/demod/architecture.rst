@@ -176,7 +176,7 @@ Symbol state    track    64 entries                      1R1W with forwarding
 NCO state       track    64 entries in flops             Written by the pilot loop only
 Window state    ingest   64 entries                      Written by the ingest only
 Burst store     ingest   2 halves of 64 x 65 bits        1R1W each
-Region entries  ingest   64 x 25 bits                    1R1W
+Region entries  ingest   64 x 25 bits in flops           Written at push, read at pop
 Output queue    out      512 x 71 bits                   1R1W
 Report queue    out      64 x 64 bits                    1R1W
 =============== ======== =============================== ==================================

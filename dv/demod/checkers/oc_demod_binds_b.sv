@@ -40,6 +40,7 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .stored            (stored),
     .base              (base),
     .tail              (window.tail),
+    .shown             (window.stored),
     .beat_carrier_valid(beat_valid),
     .beat_carrier      (beat_carrier),
     .start             (start),
@@ -54,6 +55,7 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .rsp_valid         (lookup.rsp_valid),
     .push              (push),
     .push_carrier      (push_carrier),
+    .entry_cut         (cut_region),
     .push_class        (push_class),
     .pop               (pop),
     .pop_carrier       (pop_carrier),
@@ -66,7 +68,8 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .done              (region.done),
     .done_carrier      (region.done_carrier),
     .end_valid         (window.end_valid),
-    .end_carrier       (window.end_carrier)
+    .end_carrier       (window.end_carrier),
+    .end_count         (window.end_count)
 );
 
 bind oc_demod_ingest oc_if_checker #(

@@ -2,16 +2,23 @@
 # =============================================================================
 # draw.sh : draw mutant lines and faults into a table
 # =============================================================================
-# Usage: draw.sh TABLE UNIT...
+# Usage: draw.sh [--refill] TABLE UNIT...
 #
 # Draws the share of the units named on the command line into TABLE, from the
 # share list shares.txt beside it. A unit is drawn once; later draws append
-# rows and never rewrite existing ones.
+# rows and never rewrite existing ones. With --refill, a unit that has lost
+# rows because their lines are gone gets new rows up to its share, on lines
+# that the table does not hold yet.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+refill=0
+if [ "${1:-}" = --refill ]; then
+  refill=1
+  shift
+fi
 [ $# -ge 2 ] || {
-  echo "usage: $0 TABLE UNIT..." >&2
+  echo "usage: $0 [--refill] TABLE UNIT..." >&2
   exit 2
 }
 table=$1
@@ -46,13 +53,16 @@ random_source() {
 }
 
 # Lines of the unit's files that hold an operator, with the first one found.
-# The files are the patterns of the share list, sorted by ls.
+# The files are the patterns of the share list, sorted by ls. A refill leaves
+# loop headers out, because a bound one past the end of an array is
+# equivalent, and the first draws of both tables did not.
 candidates() {
-  local files
+  local files skip=""
+  [ $refill -eq 0 ] || skip="|for"
   # shellcheck disable=SC2086
   files=$(ls $1 2>/dev/null || true)
   for file in $files; do
-    grep -n -v -E '^\s*(//|$)|^\s*(input|output|logic|localparam|parameter|typedef|import|module|endmodule)\b' "$file" |
+    grep -n -v -E "^\\s*(//|\$)|^\\s*(input|output|logic|localparam|parameter|typedef|import|module|endmodule$skip)\\b" "$file" |
       while IFS= read -r hit; do
         local number=${hit%%:*}
         local text=${hit#*:}
@@ -73,21 +83,29 @@ is_control() {
 }
 
 [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
-next=$(($(wc -l <"$table")))
+last=$(tail -n 1 "$table" | cut -f1)
+if [[ "$last" == M* ]]; then next=$((10#${last#M} + 1)); else next=1; fi
 
 # Share list: unit, share, control share, test, then the file patterns
 while read -r unit share control test patterns; do
   case "$unit" in "" | \#*) continue ;; esac
   [[ "$wanted" == *" $unit "* ]] || continue
-  if cut -f2 "$table" | grep -qx "$unit"; then
-    echo "draw: $unit already drawn" >&2
-    exit 1
-  fi
-  pool=$(candidates "$patterns" | shuf --random-source=<(random_source))
   taken_control=0
   taken_data=0
+  if cut -f2 "$table" | grep -qx "$unit"; then
+    if [ $refill -eq 0 ]; then
+      echo "draw: $unit already drawn" >&2
+      exit 1
+    fi
+    taken_control=$(awk -F'\t' -v unit="$unit" '$2 == unit && $3 == "control"' "$table" | wc -l)
+    taken_data=$(awk -F'\t' -v unit="$unit" '$2 == unit && $3 == "data"' "$table" | wc -l)
+  fi
+  [ $((taken_control + taken_data)) -lt "$share" ] || continue
+  pool=$(candidates "$patterns" | shuf --random-source=<(random_source))
   while IFS=$'\t' read -r file number operator; do
     [ -n "$file" ] || continue
+    ! awk -F'\t' -v file="$file" -v number="$number" '$4 == file && $5 == number { found = 1 }
+      END { exit !found }' "$table" || continue
     if is_control "$file" "$number"; then
       kind=control
       [ $taken_control -lt "$control" ] || continue

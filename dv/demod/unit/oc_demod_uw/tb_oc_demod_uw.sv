@@ -18,7 +18,8 @@ module tb_oc_demod_uw;
     ShapeQuiet,
     ShapeZero,
     ShapeFull,
-    ShapeSignal
+    ShapeSignal,
+    ShapeFaint
   } shape_e;
 
   // One region as presented, with the model's estimate
@@ -206,6 +207,15 @@ module tb_oc_demod_uw;
     unique case (shape)
       ShapeSignal: make_signal(item);
       ShapeZero:   ;
+      ShapeFaint: begin
+        // Sparse unit samples keep every metric small, where the curvature
+        // of the timing fraction is a few units and its rounding shows
+        int spacing = $urandom_range(32, 4);
+        for (int n = 0; n < samples; n++) begin
+          if ($urandom_range(spacing - 1, 0) == 0) item.re[n] = $urandom_range(1, 0) ? 1 : -1;
+          if ($urandom_range(spacing - 1, 0) == 0) item.im[n] = $urandom_range(1, 0) ? 1 : -1;
+        end
+      end
       ShapeFull: begin
         // Full-scale samples that match or oppose the UW push every sum to its end
         for (int n = 0; n < samples; n++) begin
@@ -538,6 +548,7 @@ module tb_oc_demod_uw;
     run_phase("signal", knobs(150, -1, ShapeSignal));
     run_phase("random", knobs(150, -1, ShapeRandom));
     run_phase("quiet", knobs(80, -1, ShapeQuiet));
+    run_phase("faint", knobs(160, -1, ShapeFaint));
 
     for (int window = 0; window <= WindowMax; window++) begin
       run_phase($sformatf("signal W=%0d", window), knobs(12, window, ShapeSignal));

@@ -57,6 +57,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_uw_mismatch t = new(env);
       test = t;
     end
+    "silent_close": begin
+      oc_demod_test_silent_close t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -222,3 +222,54 @@ class oc_demod_test_uw_mismatch extends oc_demod_directed_test;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Carriers that fall silent
+// -----------------------------------------------------------------------------
+// Carrier 20 stops in the middle of its first window and carrier 22 never
+// sends, so that the bank close sweeps fifteen records at once. Carrier 23
+// (class 5) starts a window in each of its ten slots, each after the last
+// lookup has answered, so that the close finds a carrier with every slot
+// looked up. Carrier 21, which has no list, moves the input to the next two
+// superframes, and the open window of carrier 20 ends with GAP when the input
+// is two superframes ahead of it.
+class oc_demod_test_silent_close extends oc_demod_directed_test;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    env.plan.class_of[20] = 0;
+    env.plan.class_of[22] = 0;
+    env.plan.class_of[23] = 5;
+    env.plan.span_slots   = 8;
+    env.plan.esn0_db      = '{15.0};
+    for (int c = 20; c <= 23; c++) env.channel.set_level(c, 15.0);
+  endfunction
+
+  virtual task body();
+    int unsigned mover[$] = '{21};
+
+    configure();
+    send_lists(first_sf);
+    send_shared(20, 21, first_sf, 0, 600, 1, 1);
+    for (int unsigned slot = 0; slot < 10; slot++) begin
+      int unsigned symbol;
+      symbol = slot * 1024 + BurstStart - env.plan.window;
+      env.samples.send_raw(env.channel.beat(23, first_sf, symbol),
+                           {SymbolW'(symbol), SfTagW'(first_sf), CarrierW'(23)});
+      repeat (20) @(posedge env.sys.clk);
+    end
+    send_fast(mover, first_sf + 1, 0, 199);
+    send_fast(mover, first_sf + 2, 0, 199);
+  endtask
+
+  virtual function void check();
+    expect_only('{StatusGap});
+    if (env.measure.status_count[StatusGap] != 16)
+      tb_error("silent_close", $sformatf("%0d GAP trailers, want 16",
+                                         env.measure.status_count[StatusGap]));
+  endfunction
+
+endclass

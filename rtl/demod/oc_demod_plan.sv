@@ -36,6 +36,7 @@ module oc_demod_plan
 );
 
   localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned PlaceW = SlotW + MaxClass;
   localparam int unsigned TotalW = TableAddrW + 1;
   localparam int unsigned EntryW = 1 + TidW + ModcodW;
   localparam int unsigned SideW = CarrierW + $bits(burst_t);
@@ -80,16 +81,24 @@ module oc_demod_plan
     end
   end
 
-  // Per carrier, the last window start looked up (spec 5.3)
+  // Per carrier, the last window start looked up (spec 5.3), and that of the
+  // carrier of the list in progress
   logic [Carriers-1:0]              lws_valid;
   logic [Carriers-1:0][SfTagW-1:0]  lws_sf;
   logic [Carriers-1:0][ SlotW-1:0]  lws_slot;
+  logic                             list_lws_valid;
+  logic               [SfTagW-1:0]  list_lws_sf;
+  logic               [PlaceW-1:0]  list_lws_start;
+  logic                             offer_here;
+  logic               [PlaceW-1:0]  offer_start;
 
   // ---------------------------------------------------------------------------
   // List intake
   // ---------------------------------------------------------------------------
   logic [  CarrierW-1:0] list_carrier;
+  logic [    ClassW-1:0] list_busy_class;
   logic                  hdr_take;
+  logic                  ref_take;
   logic                  hdr_new;
   logic [     BankW-1:0] hdr_bank;
   logic [       SfW-1:0] hdr_sf;
@@ -99,7 +108,6 @@ module oc_demod_plan
   logic [  CarrierW-1:0] hdr_carrier;
   logic [    ClassW-1:0] hdr_class;
   logic [TableAddrW-1:0] hdr_base;
-  logic [    TotalW-1:0] hdr_total;
   logic                  wr_req;
   logic [     BankW-1:0] wr_bank;
   logic [TableAddrW-1:0] wr_addr;
@@ -141,10 +149,15 @@ module oc_demod_plan
       .tag_valid    (settings.bank_valid),
       .tag_first    (tag_first),
       .list_carrier (list_carrier),
-      .lws_valid    (lws_valid[list_carrier]),
-      .lws_sf       (lws_sf[list_carrier]),
-      .lws_slot     (lws_slot[list_carrier]),
+      .list_class   (list_busy_class),
+      .lws_valid    (list_lws_valid),
+      .lws_sf       (list_lws_sf),
+      .lws_start    (list_lws_start),
+      .offer_valid  (offer_here),
+      .offer_sf     (lookup.req_sf),
+      .offer_start  (offer_start),
       .hdr_take     (hdr_take),
+      .ref_take     (ref_take),
       .hdr_new      (hdr_new),
       .hdr_bank     (hdr_bank),
       .hdr_sf       (hdr_sf),
@@ -154,7 +167,6 @@ module oc_demod_plan
       .hdr_carrier  (hdr_carrier),
       .hdr_class    (hdr_class),
       .hdr_base     (hdr_base),
-      .hdr_total    (hdr_total),
       .wr_req       (wr_req),
       .wr_bank      (wr_bank),
       .wr_addr      (wr_addr),
@@ -172,11 +184,44 @@ module oc_demod_plan
   );
 
   // ---------------------------------------------------------------------------
+  // Header registers
+  // ---------------------------------------------------------------------------
+  // The per-carrier list state and the bank's totals are written a cycle
+  // after the header is taken, to keep the list port out of their decode.
+  // Their next reader is the list answer for a sample beat, which takes the
+  // header from these registers in that cycle. The next header is checked ten
+  // cycles later at the earliest, and lookups of the list come later still.
+  logic                  set_valid;
+  logic [     BankW-1:0] set_bank;
+  logic [    SfTagW-1:0] set_tag;
+  logic [  CarrierW-1:0] set_carrier;
+  logic [    ClassW-1:0] set_class;
+  logic [TableAddrW-1:0] set_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      set_valid <= 1'b0;
+    end else begin
+      set_valid <= hdr_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_take) begin
+      set_bank    <= hdr_bank;
+      set_tag     <= hdr_sf[SfTagW-1:0];
+      set_carrier <= hdr_carrier;
+      set_class   <= hdr_class;
+      set_base    <= hdr_base;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Close sweep
   // ---------------------------------------------------------------------------
   logic [     Banks-1:0] bank_blocked;
   logic [     BankW-1:0] sweep_bank;
-  logic [  CarrierW-1:0] sweep_carrier;
+  logic [  CarrierW-1:0] sweep_read_carrier;
   logic                  sw_req;
   logic [TableAddrW-1:0] sw_addr;
   logic                  sw_grant;
@@ -198,11 +243,11 @@ module oc_demod_plan
       .bank_closing (bank_used & bank_closing),
       .bank_blocked (bank_blocked),
       .sweep_bank   (sweep_bank),
-      .sweep_carrier(sweep_carrier),
+      .read_carrier (sweep_read_carrier),
       .bank_present (list_present[bank_at(sweep_bank)]),
-      .car_class    (list_class[bank_at(sweep_bank)][sweep_carrier]),
-      .car_base     (list_base[bank_at(sweep_bank)][sweep_carrier]),
-      .car_next     (list_next[bank_at(sweep_bank)][sweep_carrier]),
+      .car_class    (list_class[bank_at(sweep_bank)][sweep_read_carrier]),
+      .car_base     (list_base[bank_at(sweep_bank)][sweep_read_carrier]),
+      .car_next     (list_next[bank_at(sweep_bank)][sweep_read_carrier]),
       .bank_sf      (bank_sf[bank_at(sweep_bank)]),
       .bank_epoch   (bank_epoch[bank_at(sweep_bank)]),
       .bank_mc_valid(bank_mc_valid[bank_at(sweep_bank)]),
@@ -224,30 +269,35 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // Info answers: present and class of a carrier's list, one cycle later
   // ---------------------------------------------------------------------------
-  logic             info_found;
-  logic [BankW-1:0] info_bank;
-  logic             info_hit;
+  // Each bank's entry for the carrier is read beside the superframe match,
+  // and the matching bank is picked one-hot.
+  logic              info_fresh;
+  logic              info_hit;
+  logic [ClassW-1:0] info_class;
+
+  // A header taken in the cycle before is not in the bank state yet
+  assign info_fresh = set_valid && (set_tag == lookup.info_sf)
+                   && (set_carrier == lookup.info_carrier);
 
   always_comb begin
-    info_found = 1'b0;
-    info_bank  = '0;
+    info_hit   = info_fresh;
+    info_class = info_fresh ? set_class : '0;
     for (int b = 0; b < Banks; b++) begin
-      if (bank_open[b] && (bank_tag[b] == lookup.info_sf)) begin
-        info_found = 1'b1;
-        info_bank  = BankW'(b);
+      if (bank_open[b] && (bank_tag[b] == lookup.info_sf)
+          && list_present[b][lookup.info_carrier]) begin
+        info_hit   = 1'b1;
+        info_class = info_class | list_class[b][lookup.info_carrier];
       end
     end
   end
-
-  assign info_hit = lookup.info_valid && info_found && list_present[bank_at(info_bank)][lookup.info_carrier];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookup.info_present <= 1'b0;
       lookup.info_class   <= '0;
     end else begin
-      lookup.info_present <= info_hit;
-      lookup.info_class   <= info_hit ? list_class[bank_at(info_bank)][lookup.info_carrier] : '0;
+      lookup.info_present <= lookup.info_valid && info_hit;
+      lookup.info_class   <= lookup.info_valid ? info_class : '0;
     end
   end
 
@@ -257,7 +307,7 @@ module oc_demod_plan
   // Worst lookup latency: a request taken in cycle t is answered in cycle
   // t + 5, always, because lookups have the bank port first: t + 1 finds the
   // bank, t + 2 reads the carrier's list state, t + 3 reads the entry, t + 4
-  // takes the entry (and clears it in the bank), t + 5 answers. req_ready is
+  // takes the entry (and clears the slot in the bank), t + 5 answers. req_ready is
   // low in the cycle after a request is taken, so that the clearing write of
   // one lookup never meets the read of the next, and while the NO_EPOCH queue
   // could not take the side bursts of the lookups in flight.
@@ -267,14 +317,18 @@ module oc_demod_plan
   logic [     SlotW-1:0]   l1_slot;
   logic                    l1_found;
   logic [     BankW-1:0]   l1_bank;
+  logic [     Banks-1:0]   l1_match;
 
   logic                    l2_valid;
   logic                    l2_found;
   logic [     BankW-1:0]   l2_bank;
+  logic [     Banks-1:0]   l2_match;
   logic [  CarrierW-1:0]   l2_carrier;
   logic [     SlotW-1:0]   l2_slot;
   logic                    l2_present;
   logic [    ClassW-1:0]   l2_class;
+  logic [TableAddrW-1:0]   l2_base;
+  logic [     SlotW-1:0]   l2_next;
   logic                    l2_unwritten;
   logic                    l2_in_range;
   logic                    l2_readable;
@@ -313,18 +367,32 @@ module oc_demod_plan
     l1_found = 1'b0;
     l1_bank  = '0;
     for (int b = 0; b < Banks; b++) begin
-      if (bank_open[b] && (bank_tag[b] == l1_sf)) begin
+      l1_match[b] = bank_open[b] && (bank_tag[b] == l1_sf);
+      if (l1_match[b]) begin
         l1_found = 1'b1;
         l1_bank  = BankW'(b);
       end
     end
   end
 
-  // Stage 2: the carrier's list. A slot at or above the write pointer of the
-  // list being taken has no record yet: a record taken for it from now on is
-  // LATE.
-  assign l2_present   = list_present[bank_at(l2_bank)][l2_carrier];
-  assign l2_class     = list_class[bank_at(l2_bank)][l2_carrier];
+  // Stage 2: the carrier's list, read in every bank and picked by the
+  // one-hot match. A slot at or above the write pointer of the list being
+  // taken has no record yet: a record taken for it from now on is LATE.
+  always_comb begin
+    l2_present = 1'b0;
+    l2_class   = '0;
+    l2_base    = '0;
+    l2_next    = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (l2_match[b]) begin
+        l2_present = l2_present | list_present[b][l2_carrier];
+        l2_class   = l2_class | list_class[b][l2_carrier];
+        l2_base    = l2_base | list_base[b][l2_carrier];
+        l2_next    = l2_next | list_next[b][l2_carrier];
+      end
+    end
+  end
+
   assign l2_unwritten = list_busy && (list_busy_bank == l2_bank) && (list_carrier == l2_carrier)
                      && (l2_slot >= list_busy_wp);
   assign l2_in_range  = l2_valid && l2_found && l2_present && (l2_slot < class_slots(l2_class));
@@ -377,11 +445,12 @@ module oc_demod_plan
     end
     l2_found    <= l1_found;
     l2_bank     <= l1_bank;
+    l2_match    <= l1_match;
     l2_carrier  <= l1_carrier;
     l2_slot     <= l1_slot;
     l3_readable <= l2_readable;
     l3_bank     <= l2_bank;
-    l3_addr     <= list_base[bank_at(l2_bank)][l2_carrier] + TableAddrW'(l2_slot);
+    l3_addr     <= l2_base + TableAddrW'(l2_slot);
     l3_carrier  <= l2_carrier;
     l3_class    <= l2_class;
     l3_slot     <= l2_slot;
@@ -394,6 +463,58 @@ module oc_demod_plan
     // The burst is 0 without a record; a NO_EPOCH record shows its status.
     lookup.rsp_burst <= l4_record ? l4_burst : '0;
   end
+
+  // The list's carrier reads its last window start from registers that take
+  // the lookup of the same cycle, so that the record check, and tready with
+  // it, does not wait for the carrier mux. The slot is kept in start units
+  // of the list's class. The state of both the carrier in progress and that
+  // of a header on the port is worked out, and the header picks last.
+  logic              hdr_lws_valid;
+  logic [SfTagW-1:0] hdr_lws_sf;
+  logic [ SlotW-1:0] hdr_lws_slot;
+  logic              next_lws_valid;
+  logic [SfTagW-1:0] next_lws_sf;
+  logic [ SlotW-1:0] next_lws_slot;
+
+  always_comb begin
+    hdr_lws_valid  = lws_valid[hdr_carrier];
+    hdr_lws_sf     = lws_sf[hdr_carrier];
+    hdr_lws_slot   = lws_slot[hdr_carrier];
+    next_lws_valid = lws_valid[list_carrier];
+    next_lws_sf    = lws_sf[list_carrier];
+    next_lws_slot  = lws_slot[list_carrier];
+    if (req_take && (lookup.req_carrier == hdr_carrier)) begin
+      hdr_lws_valid = 1'b1;
+      hdr_lws_sf    = lookup.req_sf;
+      hdr_lws_slot  = lookup.req_slot;
+    end
+    if (req_take && (lookup.req_carrier == list_carrier)) begin
+      next_lws_valid = 1'b1;
+      next_lws_sf    = lookup.req_sf;
+      next_lws_slot  = lookup.req_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_lws_valid <= 1'b0;
+    end else begin
+      list_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    list_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
+    list_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
+                               : PlaceW'(next_lws_slot) << list_busy_class;
+  end
+
+  // A request on offer counts already: the ingest offers it from the cycle
+  // after the window's first beat, and a record taken from then on comes
+  // after the window start. The requests of one carrier come in slot order,
+  // so the one on offer is the latest.
+  assign offer_here  = lookup.req_valid && (lookup.req_carrier == list_carrier);
+  assign offer_start = PlaceW'(lookup.req_slot) << list_busy_class;
 
   // NO_EPOCH records leave as side bursts; the lookup answers no hit.
   logic             ne_valid;
@@ -424,6 +545,9 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // Bank ports: lookup reads, then lookup clears, then the sweep, then lists
   // ---------------------------------------------------------------------------
+  // Every readable entry that a lookup reads is cleared, record or not, so
+  // that the port choice, and s_list_tready with it, does not wait for the
+  // bank's read data. An entry without a record is already 0.
   logic [Banks-1:0] port_lookup_rd;
   logic [Banks-1:0] port_lookup_wr;
   logic [Banks-1:0] port_sweep_rd;
@@ -432,7 +556,9 @@ module oc_demod_plan
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       port_lookup_rd[b] = l3_valid && l3_readable && (l3_bank == BankW'(b));
-      port_lookup_wr[b] = l4_record && (l4_bank == BankW'(b));
+      // Every slot looked up is cleared, a record or not, so that the read
+      // data never reaches the port arbitration (and s_list_tready).
+      port_lookup_wr[b] = l4_valid && l4_readable && (l4_bank == BankW'(b));
       port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b))
                        && !port_lookup_rd[b] && !port_lookup_wr[b];
       port_list_wr[b]   = wr_req && (wr_bank == BankW'(b))
@@ -499,8 +625,10 @@ module oc_demod_plan
         end
       end
       if (hdr_take) begin
-        bank_used[hdr_bank]                 <= 1'b1;
-        list_present[hdr_bank][hdr_carrier] <= 1'b1;
+        bank_used[hdr_bank] <= 1'b1;
+      end
+      if (set_valid) begin
+        list_present[set_bank][set_carrier] <= 1'b1;
       end
       if (free_valid) begin
         bank_used[free_bank]    <= 1'b0;
@@ -511,21 +639,21 @@ module oc_demod_plan
   end
 
   always_ff @(posedge clk) begin
-    if (hdr_take) begin
-      if (hdr_new) begin
-        bank_sf[hdr_bank]       <= hdr_sf;
-        bank_epoch[hdr_bank]    <= hdr_epoch;
-        bank_mc_valid[hdr_bank] <= hdr_mc_valid;
-        bank_mc[hdr_bank]       <= hdr_mc;
-      end
-      bank_total[hdr_bank]                <= hdr_total + TotalW'(class_slots(hdr_class));
-      bank_last[hdr_bank]                 <= hdr_carrier;
-      list_class[hdr_bank][hdr_carrier]   <= hdr_class;
-      list_base[hdr_bank][hdr_carrier]    <= hdr_base;
-      list_next[hdr_bank][hdr_carrier]    <= '0;
+    if (hdr_take && hdr_new) begin
+      bank_sf[hdr_bank]       <= hdr_sf;
+      bank_epoch[hdr_bank]    <= hdr_epoch;
+      bank_mc_valid[hdr_bank] <= hdr_mc_valid;
+      bank_mc[hdr_bank]       <= hdr_mc;
+    end
+    if (set_valid) begin
+      bank_total[set_bank]                <= TotalW'(set_base) + TotalW'(class_slots(set_class));
+      bank_last[set_bank]                 <= set_carrier;
+      list_class[set_bank][set_carrier]   <= set_class;
+      list_base[set_bank][set_carrier]    <= set_base;
+      list_next[set_bank][set_carrier]    <= '0;
     end
     // The first slot not looked up moves on when it is looked up.
-    if (l2_in_range && (l2_slot == list_next[bank_at(l2_bank)][l2_carrier])) begin
+    if (l2_in_range && (l2_slot == l2_next)) begin
       list_next[l2_bank][l2_carrier] <= l2_slot + 1'b1;
     end
   end
@@ -567,7 +695,7 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // The take is in the cycle of the choice, so that a write to the chosen
   // bank in that cycle is refused.
-  assign refs.take      = hdr_take && hdr_new && hdr_mc_valid;
+  assign refs.take      = ref_take;
   assign refs.take_bank = hdr_mc;
 
   always_ff @(posedge clk) begin

@@ -18,6 +18,7 @@ module oc_demod_plan_list
     parameter  int unsigned Banks  = ListSuperframes,
     localparam int unsigned BankW  = $clog2(Banks),
     localparam int unsigned TotalW = TableAddrW + 1,
+    localparam int unsigned PlaceW = SlotW + MaxClass,
     localparam int unsigned EntryW = 1 + TidW + ModcodW
 ) (
     input logic clk,
@@ -50,14 +51,22 @@ module oc_demod_plan_list
     input logic [1:0]             tag_valid,
     input logic [1:0][EpochW-1:0] tag_first,
 
-    // Last window start of the carrier of the list in progress (spec 5.3)
+    // Last window start of the carrier of the list in progress (spec 5.3),
+    // its slot in start units of the list's class, as held and as offered
+    // by a lookup request of that carrier
     output logic [CarrierW-1:0] list_carrier,
+    output logic [  ClassW-1:0] list_class,
     input  logic                lws_valid,
     input  logic [  SfTagW-1:0] lws_sf,
-    input  logic [   SlotW-1:0] lws_slot,
+    input  logic [  PlaceW-1:0] lws_start,
+    input  logic                offer_valid,
+    input  logic [  SfTagW-1:0] offer_sf,
+    input  logic [  PlaceW-1:0] offer_start,
 
-    // Header taken: the state to set for the bank and the carrier
+    // Header taken: the state to set for the bank and the carrier. ref_take
+    // is the header taken into a new bank with a MODCOD bank chosen.
     output logic                  hdr_take,
+    output logic                  ref_take,
     output logic                  hdr_new,
     output logic [     BankW-1:0] hdr_bank,
     output logic [       SfW-1:0] hdr_sf,
@@ -67,7 +76,6 @@ module oc_demod_plan_list
     output logic [  CarrierW-1:0] hdr_carrier,
     output logic [    ClassW-1:0] hdr_class,
     output logic [TableAddrW-1:0] hdr_base,
-    output logic [    TotalW-1:0] hdr_total,
 
     // Table writes
     output logic                  wr_req,
@@ -145,12 +153,14 @@ module oc_demod_plan_list
   logic [TableAddrW-1:0]   in_base;
   logic [   SlotW-1:0]     in_slots;
   logic [   SlotW-1:0]     in_wp;
+  logic [  PlaceW-1:0]     in_wp_start;
   logic [         8:0]     in_count;
   logic [         8:0]     in_seen;
   logic                    in_prev_valid;
   logic [  StartW-1:0]     in_prev_start;
 
   assign list_carrier = in_carrier;
+  assign list_class   = in_class;
   assign busy         = (state == StRecords) || (state == StFill)
                      || ((state == StDrop) && drop_fill);
   assign busy_bank    = in_bank;
@@ -169,9 +179,9 @@ module oc_demod_plan_list
   logic [  BankW-1:0] free_bank;
   logic               any_free;
   logic [  SlotW-1:0] hdr_slots;
-  logic               hdr_fits;
-  logic               hdr_order_ok;
-  logic               hdr_epoch_ok;
+  logic [ TotalW-1:0] hdr_total;
+  logic [  Banks-1:0] bank_pass;
+  logic               hdr_checks_ok;
 
   assign hdr_kind_ok = (beat_kind == KindListHeader) && (beat_class <= ClassW'(MaxClass));
   assign sf_diff     = beat_sf[SfTagW-1:0] - cur_sf;
@@ -194,12 +204,33 @@ module oc_demod_plan_list
     end
   end
 
-  assign hdr_found    = |hdr_match;
-  assign any_free     = ~&bank_used;
-  assign hdr_total    = hdr_found ? bank_total[bank_at(match_bank)] : '0;
-  assign hdr_fits     = (hdr_total + TotalW'(hdr_slots)) <= TableEnd;
-  assign hdr_order_ok = !hdr_found || (s_list_tdest > bank_last[bank_at(match_bank)]);
-  assign hdr_epoch_ok = !hdr_found || (beat_epoch == bank_epoch[bank_at(match_bank)]);
+  assign hdr_found = |hdr_match;
+  assign any_free  = ~&bank_used;
+
+  always_comb begin
+    hdr_total = '0;
+    for (int b = 0; b < Banks; b++) begin
+      if (hdr_match[b]) begin
+        hdr_total = hdr_total | bank_total[b];
+      end
+    end
+  end
+
+  // The checks against a bank's lists are made for every bank and picked by
+  // the one-hot match, with the fit worked out from the flops for each class
+  // ahead of the beat, so that the beat enters late in the decision.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      logic [2**ClassW-1:0] fits;
+      for (int k = 0; k < 2 ** ClassW; k++) begin
+        fits[k] = (bank_total[b] + TotalW'(class_slots(ClassW'(k)))) <= TableEnd;
+      end
+      bank_pass[b] = fits[beat_class] && (s_list_tdest > bank_last[b])
+                  && (beat_epoch == bank_epoch[b]);
+    end
+  end
+
+  assign hdr_checks_ok = hdr_found ? |(hdr_match & bank_pass) : (TotalW'(hdr_slots) <= TableEnd);
 
   // MODCOD bank choice of spec 8.1, from the tags of this cycle
   logic [1:0][EpochW-1:0] tag_dist;
@@ -219,17 +250,19 @@ module oc_demod_plan_list
   // ---------------------------------------------------------------------------
   // Record checks
   // ---------------------------------------------------------------------------
-  logic [   SlotW-1:0] rec_slot;
   logic [  StartW-1:0] class_mask;
   logic                rec_kind_ok;
   logic                rec_bad;
   logic                rec_late;
+  logic                held_late;
+  logic                offer_late;
   logic [         8:0] seen_next;
   logic                count_fault;
-  logic [ SfTagW-1:0]  lws_diff;
 
+  // Slots are compared in start units, held in registers, so that the beat's
+  // start enters the compares as it is. A start that is not a multiple of
+  // 2^class is dropped before either compare counts.
   assign class_mask  = StartW'((1 << in_class) - 1);
-  assign rec_slot    = SlotW'(beat_start >> in_class);
   assign rec_kind_ok = (beat_kind == KindListRecord);
   assign rec_bad     = (beat_start >= StartW'(SlotsPerSf)) || ((beat_start & class_mask) != '0)
                     || (in_prev_valid && (beat_start <= in_prev_start));
@@ -238,9 +271,21 @@ module oc_demod_plan_list
 
   // The window of the slot has started when the carrier had a window start
   // at this slot or later of the list's superframe, or in a later superframe.
-  assign lws_diff    = lws_sf - in_sf[SfTagW-1:0];
-  assign rec_late    = lws_valid && (((lws_diff == '0) && (lws_slot >= rec_slot))
-                                    || ((lws_diff != '0) && !lws_diff[SfTagW-1]));
+  function automatic logic started(input logic [SfTagW-1:0] sf, input logic [PlaceW-1:0] start,
+                                   input logic [SfTagW-1:0] list_sf,
+                                   input logic [StartW-1:0] record_start);
+    logic [SfTagW-1:0] distance;
+    distance = sf - list_sf;
+    return ((distance == '0) && (start >= PlaceW'(record_start)))
+        || ((distance != '0) && !distance[SfTagW-1]);
+  endfunction
+
+  // A request on offer stands for the latest start. Both checks are made
+  // beside each other and the offer picks last, so that the lookup queue's
+  // read stays off the path to tready.
+  assign held_late   = lws_valid && started(lws_sf, lws_start, in_sf[SfTagW-1:0], beat_start);
+  assign offer_late  = started(offer_sf, offer_start, in_sf[SfTagW-1:0], beat_start);
+  assign rec_late    = offer_valid ? offer_late : held_late;
 
   // ---------------------------------------------------------------------------
   // Beat handling
@@ -268,7 +313,7 @@ module oc_demod_plan_list
             errors    = 2'd1;
           end else if (hdr_far || (!hdr_found && !any_free)) begin
             take_beat = 1'b0;
-          end else if (!hdr_fits || !hdr_order_ok || !hdr_epoch_ok) begin
+          end else if (!hdr_checks_ok) begin
             take_beat = 1'b1;
             errors    = 2'd1;
           end else begin
@@ -290,7 +335,7 @@ module oc_demod_plan_list
           end else if (rec_bad) begin
             take_beat = 1'b1;
             errors    = 2'(1) + 2'(count_fault);
-          end else if (in_wp != rec_slot) begin
+          end else if (in_wp_start != PlaceW'(beat_start)) begin
             // Slots below the record are written empty first.
             wr_req = 1'b1;
           end else begin
@@ -329,6 +374,9 @@ module oc_demod_plan_list
 
   // Header outputs: the taken list's bank and carrier state
   assign hdr_take      = rst_n && s_list_tvalid && hdr_ok;
+  assign ref_take      = rst_n && s_list_tvalid && (state == StIdle) && hdr_kind_ok && !hdr_behind
+                      && !hdr_far && !hdr_found && any_free && (TotalW'(hdr_slots) <= TableEnd)
+                      && choice_valid;
   assign hdr_new       = !hdr_found;
   assign hdr_bank      = hdr_found ? match_bank : free_bank;
   assign hdr_sf        = beat_sf;
@@ -352,6 +400,7 @@ module oc_demod_plan_list
       in_base       <= '0;
       in_slots      <= '0;
       in_wp         <= '0;
+      in_wp_start   <= '0;
       in_count      <= '0;
       in_seen       <= '0;
       in_prev_valid <= 1'b0;
@@ -370,6 +419,7 @@ module oc_demod_plan_list
               in_base       <= hdr_base;
               in_slots      <= hdr_slots;
               in_wp         <= '0;
+              in_wp_start   <= '0;
               in_count      <= beat_records;
               in_seen       <= '0;
               in_prev_valid <= 1'b0;
@@ -392,7 +442,8 @@ module oc_demod_plan_list
 
         StRecords: begin
           if (wr_req && wr_grant) begin
-            in_wp <= wp_next;
+            in_wp       <= wp_next;
+            in_wp_start <= PlaceW'(wp_next) << in_class;
           end
           if (s_list_tvalid && take_beat) begin
             if (rec_kind_ok) begin
@@ -419,7 +470,8 @@ module oc_demod_plan_list
 
         StFill: begin
           if (wr_req && wr_grant) begin
-            in_wp <= wp_next;
+            in_wp       <= wp_next;
+            in_wp_start <= PlaceW'(wp_next) << in_class;
             if (wp_next == in_slots) begin
               state <= StIdle;
             end

@@ -6,36 +6,38 @@ module oc_demod_track_loop
   import oc_demod_pkg::*;
   import oc_demod_track_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic        [    ShiftW-1:0] kp,
-    input  logic        [    ShiftW-1:0] ki,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [     ShiftW-1:0] kp,
+    input  logic        [     ShiftW-1:0] ki,
     // NCO of the symbol pipeline
-    input  logic                         nco_step,
-    input  logic                         nco_load,
-    input  logic        [  CarrierW-1:0] nco_carrier,
-    input  logic        [    PhaseW-1:0] nco_load_phase,
-    input  logic signed [    AngleW-1:0] nco_load_freq,
-    output logic        [    PhaseW-1:0] nco_phase,
+    input  logic                          nco_step,
+    input  logic                          nco_load,
+    input  logic        [   CarrierW-1:0] nco_carrier,
+    input  logic        [     PhaseW-1:0] nco_load_phase,
+    input  logic signed [     AngleW-1:0] nco_load_freq,
+    input  logic        [   CarrierW-1:0] nco_read_carrier,
+    output logic        [     PhaseW-1:0] nco_phase,
     // Pilot block sums
-    input  logic                         block_valid,
-    input  logic        [  CarrierW-1:0] block_carrier,
-    input  logic signed [    AngleW-1:0] block_i,
-    input  logic signed [    AngleW-1:0] block_q,
-    input  logic                         block_last,
-    input  logic signed [SignalSumW-1:0] block_signal,
-    input  logic        [ PowerSumW-1:0] block_power,
+    input  logic                          block_valid,
+    input  logic        [   CarrierW-1:0] block_carrier,
+    input  logic signed [     AngleW-1:0] block_i,
+    input  logic signed [     AngleW-1:0] block_q,
+    input  logic                          block_last,
+    input  logic        [ SquareLowW-1:0] block_squares_low,
+    input  logic        [SquareHighW-1:0] block_squares_high,
+    input  logic        [  PowerSumW-1:0] block_power,
     // Results
-    output logic                         release_valid,
-    output logic        [  CarrierW-1:0] release_carrier,
-    output logic                         esn0_valid,
-    output logic        [  CarrierW-1:0] esn0_carrier,
-    input  logic        [  CarrierW-1:0] esn0_read_carrier,
-    output logic signed [     Db16W-1:0] esn0_value
+    output logic                          release_valid,
+    output logic        [   CarrierW-1:0] release_carrier,
+    output logic                          esn0_valid,
+    output logic        [   CarrierW-1:0] esn0_carrier,
+    input  logic        [   CarrierW-1:0] esn0_read_carrier,
+    output logic signed [      Db16W-1:0] esn0_value
 );
 
-  localparam int unsigned SignalW = SignalSumW - 1;
   localparam int unsigned CorrectionW = AngleW + 4;
+  localparam int unsigned DifferenceW = SquareSumW + 1;
   localparam int unsigned LogTagW = CarrierW;
 
   typedef logic [CarrierW-1:0] carrier_t;
@@ -43,13 +45,14 @@ module oc_demod_track_loop
   // ===========================================================================
   // Block input
   // ===========================================================================
-  logic                         block_valid_q;
-  logic                         power_valid_q;
-  carrier_t                     block_carrier_q;
-  logic signed [    AngleW-1:0] block_i_q;
-  logic signed [    AngleW-1:0] block_q_q;
-  logic signed [SignalSumW-1:0] block_signal_q;
-  logic        [ PowerSumW-1:0] block_power_q;
+  logic                          block_valid_q;
+  logic                          power_valid_q;
+  carrier_t                      block_carrier_q;
+  logic signed [     AngleW-1:0] block_i_q;
+  logic signed [     AngleW-1:0] block_q_q;
+  logic        [ SquareLowW-1:0] block_squares_low_q;
+  logic        [SquareHighW-1:0] block_squares_high_q;
+  logic        [  PowerSumW-1:0] block_power_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -62,11 +65,12 @@ module oc_demod_track_loop
   end
 
   always_ff @(posedge clk) begin
-    block_carrier_q <= block_carrier;
-    block_i_q       <= block_i;
-    block_q_q       <= block_q;
-    block_signal_q  <= block_signal;
-    block_power_q   <= block_power;
+    block_carrier_q      <= block_carrier;
+    block_i_q            <= block_i;
+    block_q_q            <= block_q;
+    block_squares_low_q  <= block_squares_low;
+    block_squares_high_q <= block_squares_high;
+    block_power_q        <= block_power;
   end
 
   // ===========================================================================
@@ -100,20 +104,44 @@ module oc_demod_track_loop
   // NCO phase and frequency
   // ===========================================================================
   // The pipeline steps and loads carriers that are not held, and the loop
-  // updates only held ones, so both never write one carrier in a cycle.
-  logic        [     PhaseW-1:0] phase_q    [Carriers];
-  logic signed [      FreqW-1:0] freq_q     [Carriers];
+  // updates only held ones, so both never write one carrier in a cycle. The
+  // error angle and the carrier's frequency are registered before the update,
+  // and the carrier is released in the cycle of the update. A held carrier's
+  // frequency does not change in between. The updated carrier is decoded
+  // before the update.
+  logic        [     PhaseW-1:0] phase_q        [Carriers];
+  logic signed [      FreqW-1:0] freq_q         [Carriers];
   logic signed [CorrectionW-1:0] error;
+  logic                          update_valid;
+  carrier_t                      update_carrier;
+  logic        [   Carriers-1:0] update_here;
   logic signed [CorrectionW-1:0] phase_step;
   logic signed [CorrectionW-1:0] freq_step;
+  logic signed [      FreqW-1:0] freq_held;
   logic signed [  CorrectionW:0] freq_sum;
   logic signed [      FreqW-1:0] freq_next;
 
-  assign nco_phase  = phase_q[nco_carrier];
-  assign error      = {angle, 4'd0};
-  assign phase_step = error >>> kp;
-  assign freq_step  = error >>> ki;
-  assign freq_sum   = (CorrectionW + 1)'(freq_q[angle_carrier]) + (CorrectionW + 1)'(freq_step);
+  assign nco_phase = phase_q[nco_read_carrier];
+  assign error     = {angle, 4'd0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+      update_here  <= '0;
+    end else begin
+      update_valid <= angle_valid;
+      update_here  <= angle_valid ? Carriers'(1) << angle_carrier : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_carrier <= angle_carrier;
+    phase_step     <= error >>> kp;
+    freq_step      <= error >>> ki;
+    freq_held      <= freq_q[angle_carrier];
+  end
+
+  assign freq_sum = (CorrectionW + 1)'(freq_held) + (CorrectionW + 1)'(freq_step);
 
   always_comb begin
     freq_next = FreqW'(freq_sum);
@@ -131,57 +159,123 @@ module oc_demod_track_loop
         freq_q[c]  <= FreqW'(nco_load_freq);
       end else if (nco_step && nco_carrier == carrier_t'(c)) begin
         phase_q[c] <= phase_q[c] + PhaseW'(freq_q[c]);
-      end else if (angle_valid && angle_carrier == carrier_t'(c)) begin
+      end else if (update_here[c]) begin
         phase_q[c] <= phase_q[c] + PhaseW'(phase_step);
         freq_q[c]  <= freq_next;
       end
     end
   end
 
-  assign release_valid   = angle_valid;
-  assign release_carrier = angle_carrier;
+  assign release_valid   = update_valid;
+  assign release_carrier = update_carrier;
 
   // ===========================================================================
   // Es/N0
   // ===========================================================================
-  logic                   square_valid_q;
-  carrier_t               square_carrier_q;
-  logic     [ PowerW-1:0] signal_power_q;
-  logic     [ PowerW-1:0] total_power_q;
-  logic     [SignalW-1:0] signal_magnitude;
-  logic                   noise_valid_q;
-  carrier_t               noise_carrier_q;
-  logic     [ PowerW-1:0] noise_signal_q;
-  logic     [ PowerW-1:0] noise_power_q;
-  logic     [ PowerW-1:0] noise;
+  // The last block's A^2 is built from halves and joined over three more
+  // stages with the earlier blocks' sums, because a full multiply and the sum
+  // behind it do not fit a cycle.
+  localparam int unsigned LowerW = SquareLowW + 1;
 
-  assign signal_magnitude = block_signal_q[SignalSumW-1] ? SignalW'(-block_signal_q)
-                                                         : SignalW'(block_signal_q);
+  logic                              product_valid_q;
+  logic                              part_valid_q;
+  logic                              weight_valid_q;
+  logic                              total_valid_q;
+  logic                              difference_valid_q;
+  logic                              noise_valid_q;
+  carrier_t                          product_carrier_q;
+  carrier_t                          part_carrier_q;
+  carrier_t                          weight_carrier_q;
+  carrier_t                          total_carrier_q;
+  carrier_t                          noise_carrier_q;
+  square_parts_t                     product_i_q;
+  square_parts_t                     product_q_q;
+  square_weights_t                   part_i_q;
+  square_weights_t                   part_q_q;
+  logic            [SquareHighW-1:0] weight_high_q;
+  logic            [     LowerW-1:0] weight_low_q;
+  logic            [ SquareLowW-1:0] product_squares_low_q;
+  logic            [SquareHighW-1:0] product_squares_high_q;
+  logic            [ SquareLowW-1:0] part_squares_low_q;
+  logic            [SquareHighW-1:0] part_squares_high_q;
+  logic            [  PowerSumW-1:0] product_power_q;
+  logic            [  PowerSumW-1:0] part_power_q;
+  logic            [  PowerSumW-1:0] weight_power_q;
+  logic            [ SquareSumW-1:0] total_squares_q;
+  logic            [  PowerSumW-1:0] total_power_q;
+  carrier_t                          difference_carrier_q;
+  logic signed     [DifferenceW-1:0] signal_q;
+  logic signed     [DifferenceW-1:0] noise_q;
+  logic            [ SquareSumW-1:0] noise_signal_q;
+  logic            [ SquareSumW-1:0] noise_power_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      square_valid_q <= 1'b0;
-      noise_valid_q  <= 1'b0;
+      product_valid_q    <= 1'b0;
+      part_valid_q       <= 1'b0;
+      weight_valid_q     <= 1'b0;
+      total_valid_q      <= 1'b0;
+      difference_valid_q <= 1'b0;
+      noise_valid_q      <= 1'b0;
     end else begin
-      square_valid_q <= power_valid_q;
-      noise_valid_q  <= square_valid_q;
+      product_valid_q    <= power_valid_q;
+      part_valid_q       <= product_valid_q;
+      weight_valid_q     <= part_valid_q;
+      total_valid_q      <= weight_valid_q;
+      difference_valid_q <= total_valid_q;
+      noise_valid_q      <= difference_valid_q;
     end
   end
 
-  // 224 Q2 is Q2 * 256 - Q2 * 32
+  // The last block's square is not in the symbol pipeline's sums yet
   always_ff @(posedge clk) begin
-    square_carrier_q <= block_carrier_q;
-    signal_power_q   <= PowerW'(signal_magnitude) * PowerW'(signal_magnitude);
-    total_power_q    <= (PowerW'(block_power_q) << 8) - (PowerW'(block_power_q) << 5);
+    product_carrier_q      <= block_carrier_q;
+    product_i_q            <= square_parts(block_i_q);
+    product_q_q            <= square_parts(block_q_q);
+    product_squares_low_q  <= block_squares_low_q;
+    product_squares_high_q <= block_squares_high_q;
+    product_power_q        <= block_power_q;
   end
 
-  // Never negative, as R^2 <= 112 sum q^2 <= 224 Q2
-  assign noise = total_power_q - signal_power_q;
+  always_ff @(posedge clk) begin
+    part_carrier_q      <= product_carrier_q;
+    part_i_q            <= square_weights(product_i_q);
+    part_q_q            <= square_weights(product_q_q);
+    part_squares_low_q  <= product_squares_low_q;
+    part_squares_high_q <= product_squares_high_q;
+    part_power_q        <= product_power_q;
+  end
+
+  // Both weights take their share of the earlier blocks' sums
+  always_ff @(posedge clk) begin
+    weight_carrier_q <= part_carrier_q;
+    weight_high_q <= part_i_q.high + part_q_q.high + part_squares_high_q;
+    weight_low_q <= LowerW'(part_i_q.low) + LowerW'(part_q_q.low) + LowerW'(part_squares_low_q);
+    weight_power_q <= part_power_q;
+  end
 
   always_ff @(posedge clk) begin
-    noise_carrier_q <= square_carrier_q;
-    noise_signal_q  <= signal_power_q;
-    noise_power_q   <= noise;
+    total_carrier_q <= weight_carrier_q;
+    total_squares_q <= {
+      weight_high_q + SquareHighW'(weight_low_q[LowerW-1:SquareSplitW]),
+      weight_low_q[SquareSplitW-1:0]
+    };
+    total_power_q <= weight_power_q;
+  end
+
+  // S - 2 Q2 and 16 Q2 - S, each reaching the log as zero when not positive.
+  // The zero is chosen a stage after the differences, because the sign comes
+  // last out of their carry chains.
+  always_ff @(posedge clk) begin
+    difference_carrier_q <= total_carrier_q;
+    signal_q             <= DifferenceW'(total_squares_q) - DifferenceW'({total_power_q, 1'b0});
+    noise_q              <= DifferenceW'({total_power_q, 4'b0}) - DifferenceW'(total_squares_q);
+  end
+
+  always_ff @(posedge clk) begin
+    noise_carrier_q <= difference_carrier_q;
+    noise_signal_q  <= signal_q[DifferenceW-1] ? '0 : SquareSumW'(signal_q);
+    noise_power_q   <= noise_q[DifferenceW-1] ? '0 : SquareSumW'(noise_q);
   end
 
   logic                      log_valid;
@@ -197,7 +291,7 @@ module oc_demod_track_loop
   logic signed [  Db16W-1:0] esn0_q          [Carriers];
 
   oc_demod_log2db #(
-      .InW (PowerW),
+      .InW (SquareSumW),
       .TagW(LogTagW)
   ) u_signal_log (
       .clk      (clk),
@@ -212,7 +306,7 @@ module oc_demod_track_loop
   );
 
   oc_demod_log2db #(
-      .InW (PowerW),
+      .InW (SquareSumW),
       .TagW(LogTagW)
   ) u_noise_log (
       .clk      (clk),

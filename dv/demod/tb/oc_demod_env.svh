@@ -67,6 +67,9 @@ class oc_demod_env;
   logic [11:0]                  read_addr       [$];
   bit                           in_reset        = 1'b1;
   longint                       last_output     = 0;
+  longint                       last_write      = -1;
+  logic [TuserW-1:0]            marked_user     = '1;
+  longint                       marked_sample   = -1;
   longint unsigned              burst_beats;
   longint unsigned              reports;
   longint unsigned              sample_beats;
@@ -156,8 +159,10 @@ class oc_demod_env;
       end
       if (sample_vif.tvalid && sample_vif.tready) begin
         sample_beats++;
+        if (sample_vif.tuser == marked_user) marked_sample = cycle;
         model.sample_beat(cycle, sample_vif.tdata, sample_vif.tuser);
         note_window_end(cycle, sample_vif.tuser);
+        measure.sample(sample_vif.tuser[5:0], sample_vif.tuser[13:6], sample_vif.tuser[32:14]);
       end
       if (burst_vif.tvalid && burst_vif.tready) begin
         burst_beats++;
@@ -181,6 +186,7 @@ class oc_demod_env;
     if (axil_vif.wvalid && axil_vif.wready) write_data.push_back(axil_vif.wdata);
     if (write_addr.size() > 0 && write_data.size() > 0) begin
       write_item_t item;
+      last_write = cycle;
       item.cycle = cycle;
       item.addr  = write_addr.pop_front();
       item.data  = write_data.pop_front();
@@ -280,18 +286,20 @@ class oc_demod_env;
   // Lists of the superframes are queued at once and go out up to the lead
   // ahead of the samples. The samples wait until the first superframe's lists
   // are in.
-  task run_superframes(int unsigned first_sf, int unsigned count, int unsigned step = 1);
-    int unsigned  numbers[$];
-    oc_demod_list built[$];
-    int unsigned  first_lists;
-    int unsigned  sent_before;
-
+  function void build_superframes(int unsigned first_sf, int unsigned count,
+                                  ref int unsigned numbers[$], ref oc_demod_list built[$]);
     for (int unsigned n = 0; n < count; n++) begin
-      numbers.push_back((first_sf + n * step) & 24'hFFFFFF);
+      numbers.push_back((first_sf + n) & 24'hFFFFFF);
       plan.build(numbers[n], built);
-      if (n == 0) first_lists = built.size();
     end
-    if (!samples.busy()) samples.current_sf = first_sf & 24'hFFFFFF;
+  endfunction
+
+  task run_built(int unsigned numbers[$], oc_demod_list built[$]);
+    int unsigned first_lists;
+    int unsigned sent_before;
+    first_lists = 0;
+    foreach (built[i]) if (built[i].sf == numbers[0]) first_lists++;
+    if (!samples.busy()) samples.current_sf = numbers[0];
     sent_before = lists.lists;
     foreach (built[i]) lists.add(built[i]);
     while (lists.lists - sent_before < first_lists && sys.rst_n) @(posedge sys.clk);
@@ -299,11 +307,24 @@ class oc_demod_env;
     while (samples.busy() && sys.rst_n) @(posedge sys.clk);
   endtask
 
-  // Waits until the sources are done and the outputs have been quiet a while
+  task run_superframes(int unsigned first_sf, int unsigned count);
+    int unsigned  numbers[$];
+    oc_demod_list built[$];
+    build_superframes(first_sf, count, numbers, built);
+    run_built(numbers, built);
+  endtask
+
+  // Waits until the sources are done and the outputs have been quiet a while.
+  // Long stalls end here, because one longer than the quiet time would leave
+  // groups and reports in their queues.
   task drain(int unsigned quiet = 6000, longint unsigned limit = 400_000);
     longint unsigned begin_cycle;
-    burst_sink.ready.held  = 1'b0;
-    report_sink.ready.held = 1'b0;
+    burst_sink.ready.held        = 1'b0;
+    report_sink.ready.held       = 1'b0;
+    burst_sink.ready.stall_ppm   = 0;
+    report_sink.ready.stall_ppm  = 0;
+    burst_sink.ready.stall_left  = 0;
+    report_sink.ready.stall_left = 0;
     begin_cycle = sys.cycle;
     while (samples.busy() || lists.busy() || sys.cycle - longint'(last_output) < quiet) begin
       @(posedge sys.clk);

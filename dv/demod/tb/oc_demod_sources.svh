@@ -14,7 +14,7 @@ typedef enum int {
 // -----------------------------------------------------------------------------
 class oc_demod_sample_source;
 
-  localparam int unsigned WheelSize = 2048;
+  localparam int unsigned WheelSize = 8192;
   localparam int unsigned RateSpan  = 4096;
   localparam int unsigned RateLimit = 2200;
 
@@ -27,10 +27,15 @@ class oc_demod_sample_source;
   bit                           running;
   bit                           started;
   int unsigned                  current_sf;
-  int unsigned                  superframes_done;
 
   // Set by the environment for the edge that releases reset
   bit                           release_next;
+
+  // Cycles by which each class starts late in every superframe, below 7,000
+  int unsigned                  class_delay  [6];
+
+  // Every carrier of a class due in the same cycle, without a random phase
+  bit                           aligned;
 
   // Per carrier
   int unsigned                  next_symbol  [Carriers];
@@ -53,6 +58,13 @@ class oc_demod_sample_source;
   oc_demod_fault_e              fault_kind   [longint];
   int unsigned                  fault_value  [longint];
   bit                           silent       [Carriers];
+
+  // One carrier's symbols first to last of one superframe, sent a cycle
+  // apart instead of at the class rate
+  int                           rush_carrier = -1;
+  int unsigned                  rush_sf;
+  int unsigned                  rush_first;
+  int unsigned                  rush_last;
 
   // Rate of the last RateSpan cycles
   bit                           recent       [RateSpan];
@@ -119,11 +131,27 @@ class oc_demod_sample_source;
       period         = 25 << plan.class_of[c];
       next_symbol[c] = 0;
       end_symbol[c]  = plan.span_symbols(c);
-      due[c]         = now + 1 + urand_range(0, period - 1);
+      due[c]         = now + 1 + class_delay[plan.class_of[c]];
+      if (!aligned) due[c] += urand_range(0, period - 1);
       wheel[due[c] % WheelSize].push_back(c);
       carriers_left++;
     end
     tb_note(1, "samples", $sformatf("superframe %06h begins", current_sf));
+  endfunction
+
+  function void rush(int unsigned carrier, int unsigned sf, int unsigned first,
+                     int unsigned last);
+    rush_carrier = carrier;
+    rush_sf      = sf & 24'hFFFFFF;
+    rush_first   = first;
+    rush_last    = last;
+  endfunction
+
+  function int unsigned period_of(int unsigned carrier, int unsigned symbol);
+    if (int'(carrier) == rush_carrier && current_sf == rush_sf && symbol >= rush_first &&
+        symbol <= rush_last)
+      return 1;
+    return 25 << plan.class_of[carrier];
   endfunction
 
   function void next_of(int unsigned carrier);
@@ -132,7 +160,7 @@ class oc_demod_sample_source;
       carriers_left--;
       return;
     end
-    due[carrier] += 25 << plan.class_of[carrier];
+    due[carrier] += period_of(carrier, next_symbol[carrier]);
     wheel[due[carrier] % WheelSize].push_back(carrier);
   endfunction
 
@@ -210,13 +238,8 @@ class oc_demod_sample_source;
         for (int i = 0; i < wheel[slot].size(); i++) due_now.push_back(wheel[slot][i]);
         wheel[slot].delete();
         if (carriers_left == 0 && due_now.size() == 0 && now >= sf_end) begin
-          if (sf_numbers.size() == 0) begin
-            running = 1'b0;
-            superframes_done++;
-          end else begin
-            if (started) superframes_done++;
-            begin_superframe();
-          end
+          if (sf_numbers.size() == 0) running = 1'b0;
+          else begin_superframe();
         end
       end
 
@@ -231,7 +254,7 @@ class oc_demod_sample_source;
     end
   endtask
 
-  // Beat driven as is, for the first cycle after reset and for bad beats
+  // Beat driven as is at the next free cycle, such as a bad beat
   task send_raw(logic [BeatW-1:0] data, logic [TuserW-1:0] user);
     while (pending) @(posedge vif.clk);
     beat_data = data;
@@ -282,10 +305,16 @@ class oc_demod_list_source;
     return current != null || queue.size() > 0;
   endfunction
 
+  function bit released(oc_demod_list list);
+    return samples.started && samples.current_sf == list.sf &&
+           int'(samples.next_symbol[list.carrier]) >= list.release_symbol;
+  endfunction
+
   // Superframes ahead of the sample input that a list may be sent at
   function bit allowed(oc_demod_list list);
     logic [23:0] ahead;
-    if (ignore_lead || !samples.started) return 1'b1;
+    if (list.release_symbol >= 0 && list.release_beat == 0) return released(list);
+    if (ignore_lead) return 1'b1;
     ahead = 24'(list.sf - samples.current_sf);
     return ahead <= lead || ahead[23];
   endfunction
@@ -311,6 +340,7 @@ class oc_demod_list_source;
           index++;
           if (index == current.beats.size()) begin
             current.taken_cycle = longint'(samples.now);
+            current.taken_ahead = sf_ahead(current.sf[7:0], samples.current_sf[7:0]);
             sent.push_back(current);
             lists++;
             current = null;
@@ -325,7 +355,9 @@ class oc_demod_list_source;
         current = queue.pop_front();
         index   = 0;
       end
-      if (current != null && !chance(gap_percent)) begin
+      if (current != null && !chance(gap_percent) &&
+          !(current.release_symbol >= 0 && index >= current.release_beat && !released(current)))
+      begin
         vif.tdata  <= current.beats[index];
         vif.tdest  <= CarrierW'(current.carrier);
         vif.tlast  <= index == current.beats.size() - 1;

@@ -260,14 +260,18 @@ module oc_demod_plan_tb;
 
   longint cycle = 0;
   longint taken_at[ConcSlots];
-  longint looked_at[ConcSlots];
+  longint looked_at[ConcSlots] = '{default: 0};
 
   always @(posedge clk) begin
     cycle++;
     if (rst_n && tvalid && tready && tdata[63:60] == 4'd2 && tdest == 6'd5) begin
       taken_at[int'(tdata[24:16]) / 8] = cycle;
     end
-    if (rst_n && lookup.req_valid && lookup.req_ready && lookup.req_carrier == 6'd5) begin
+    // The testbench stands for the ingest, which offers a lookup from the
+    // cycle after the window's first beat: a record taken from the first
+    // cycle of the offer on comes after the window start.
+    if (rst_n && lookup.req_valid && lookup.req_carrier == 6'd5
+        && looked_at[int'(lookup.req_slot)] == 0) begin
       looked_at[int'(lookup.req_slot)] = cycle;
     end
   end
@@ -276,6 +280,7 @@ module oc_demod_plan_tb;
     bit     hits[ConcSlots];
     burst_t bursts[ConcSlots];
     int     late;
+    int     edge_cases;
     fork
       begin
         send(header(50, 3, 3, ConcSlots), 5, 1'b0);
@@ -286,10 +291,13 @@ module oc_demod_plan_tb;
         idle();
       end
       begin
+        // The lookups start late and run faster, so that they overtake the
+        // records about half way.
+        repeat (40) @(negedge clk);
         for (int k = 0; k < ConcSlots; k++) begin
           bit     hit_k;
           burst_t burst_k;
-          repeat ($urandom_range(0, 8)) @(negedge clk);
+          repeat ($urandom_range(0, 4)) @(negedge clk);
           do_lookup(50, 5, k, hit_k, burst_k);
           hits[k]   = hit_k;
           bursts[k] = burst_k;
@@ -299,7 +307,7 @@ module oc_demod_plan_tb;
     wait_cycles(50);
     late = 0;
     for (int k = 0; k < ConcSlots; k++) begin
-      if (looked_at[k] < taken_at[k]) begin
+      if (looked_at[k] <= taken_at[k]) begin
         late++;
         check(!hits[k], $sformatf("slot %0d looked up before its record: no hit", k));
         expect_side(5, burst_of(500 + k, 50, 8 * k, k % 16, 3, 3, 0, StatusLate),
@@ -310,7 +318,12 @@ module oc_demod_plan_tb;
       end
     end
     check(side_q.size() == 0, "no other side burst in the concurrent case");
-    $display("concurrent case: %0d of %0d records LATE", late, ConcSlots);
+    edge_cases = 0;
+    for (int k = 0; k < ConcSlots; k++) begin
+      if (taken_at[k] - looked_at[k] inside {-1, 0}) edge_cases++;
+    end
+    $display("concurrent case: %0d of %0d records LATE, %0d taken within a cycle of the offer",
+             late, ConcSlots, edge_cases);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -395,6 +408,35 @@ module oc_demod_plan_tb;
     check(gaps == 4090 && in_order, $sformatf("%0d GAP bursts of the full bank, in order %0d",
                                                gaps, in_order));
     side_q.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Refused header with several beats
+  // ---------------------------------------------------------------------------
+  task automatic drop_case();
+    int     lists_before;
+    int     errors_before;
+    bit     drop_hit;
+    burst_t drop_burst;
+    lists_before  = lists;
+    errors_before = list_errors;
+    send(header(70, 0, 6, 3), 0, 1'b0);
+    send(record(700, 0, 1), 0, 1'b0);
+    send(record(701, 1, 1), 0, 1'b0);
+    send(record(702, 2, 1), 0, 1'b1);
+    idle();
+    wait_cycles(10);
+    check(lists == lists_before && list_errors == errors_before + 1,
+          $sformatf("class 6 header and its three records: %0d lists, %0d list errors, want 0 and 1",
+                    lists - lists_before, list_errors - errors_before));
+
+    send_list(70, 0, 5, 0, 1, '{710}, '{32}, '{2});
+    wait_cycles(20);
+    check(lists == lists_before + 1 && list_errors == errors_before + 1,
+          "list after the dropped beats taken without error");
+    do_lookup(70, 0, 1, drop_hit, drop_burst);
+    check(drop_hit && drop_burst == burst_of(710, 70, 32, 2, 0, 5, 0, StatusOk),
+          "lookup of slot 1 hits tid 710");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -575,7 +617,8 @@ module oc_demod_plan_tb;
     // -------------------------------------------------------------------------
     // Carrier 5, class 3: 40 slots, a record at every slot. A record taken
     // after the window start of its slot is LATE; one taken before it is
-    // found by the lookup (5.3). Both sides run with random gaps, and the
+    // found by the lookup (5.3). The window starts in the cycle before the
+    // lookup is first offered. Both sides run with random gaps, and the
     // expectation follows from the cycles in which each was taken.
     reset_dut();
     side_q.delete();
@@ -589,6 +632,15 @@ module oc_demod_plan_tb;
     reset_dut();
     side_q.delete();
     full_bank_case();
+
+    // -------------------------------------------------------------------------
+    // Every beat up to TLAST goes with a refused header
+    // -------------------------------------------------------------------------
+    // The class-6 header of carrier 0 is followed by three records, so the
+    // drop spans several beats. It counts once, and the next list of the
+    // same carrier is taken as a list (6.2).
+    reset_dut();
+    drop_case();
 
     wait_cycles(20);
     if (failures == 0) begin

@@ -5,7 +5,6 @@
 module oc_demod_ingest
   import oc_demod_pkg::*;
 #(
-    localparam int unsigned Lists   = 2 ** ClassW,
     localparam int unsigned LookupW = $clog2(Carriers) + 1
 ) (
     input logic clk,
@@ -479,7 +478,6 @@ module oc_demod_ingest
   // The burst of a window stays here from its answer to its region, since a
   // carrier's next window cannot start while its region is out.
   logic pop;
-  logic pop_any;
   logic [ClassW-1:0] pop_class;
   logic [CarrierW-1:0] pop_carrier;
   burst_t stored_burst;
@@ -500,83 +498,26 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   // Region queue
   // ---------------------------------------------------------------------------
-  // One linked list per class through a next pointer per carrier. The
-  // fastest class is served first, each list in push order. Every class
-  // code has a list, so that no class read from the table can index past
-  // the last one.
-  logic [Lists-1:0] list_any;
-  logic [CarrierW-1:0] list_head[Lists];
-  logic [CarrierW-1:0] list_tail[Lists];
-  logic [CarrierW-1:0] next_carrier[Carriers];
   logic [ClassW-1:0] push_class;
 
   assign push_class = class_of[push_carrier];
 
-  always_comb begin
-    pop_any   = 1'b0;
-    pop_class = '0;
-    for (int k = Lists - 1; k >= 0; k--) begin
-      if (list_any[k]) begin
-        pop_any   = 1'b1;
-        pop_class = ClassW'(k);
-      end
-    end
-  end
-
-  assign pop         = pop_any && (!region.valid || region.ready);
-  assign pop_carrier = list_head[pop_class];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      list_any <= '0;
-    end else begin
-      for (int k = 0; k < Lists; k++) begin
-        logic push_here;
-        logic pop_here;
-        logic last;
-
-        push_here = push && (push_class == ClassW'(k));
-        pop_here  = pop && (pop_class == ClassW'(k));
-        last      = (list_head[k] == list_tail[k]);
-
-        if (push_here && (!list_any[k] || (pop_here && last))) begin
-          list_any[k]  <= 1'b1;
-          list_head[k] <= push_carrier;
-          list_tail[k] <= push_carrier;
-        end else begin
-          if (push_here) begin
-            list_tail[k] <= push_carrier;
-          end
-          if (pop_here) begin
-            list_head[k] <= next_carrier[list_head[k]];
-            if (last) begin
-              list_any[k] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push && list_any[push_class]) begin
-      next_carrier[list_tail[push_class]] <= push_carrier;
-    end
-  end
+  oc_demod_region_queue u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (push),
+      .push_carrier(push_carrier),
+      .push_class  (push_class),
+      .pop         (pop),
+      .pop_carrier (pop_carrier),
+      .pop_class   (pop_class),
+      .out_valid   (region.valid),
+      .out_ready   (region.ready)
+  );
 
   // ---------------------------------------------------------------------------
   // Region output
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      region.valid <= 1'b0;
-    end else if (pop) begin
-      region.valid <= 1'b1;
-    end else if (region.ready) begin
-      region.valid <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (pop) begin
       region.carrier <= pop_carrier;

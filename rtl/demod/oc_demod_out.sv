@@ -5,11 +5,14 @@
 module oc_demod_out
   import oc_demod_pkg::*;
 #(
-    localparam int unsigned SkidDepth = 4,
-    localparam int unsigned StageDepth = 2,
-    localparam int unsigned OutAddrW = $clog2(OutDepth),
-    localparam int unsigned OutCountW = $clog2(OutDepth + 1),
-    localparam int unsigned EntryW = 64 + CarrierW + 1
+    parameter  int unsigned NumCarriers      = oc_demod_pkg::Carriers,
+    parameter  int unsigned QueueDepth       = oc_demod_pkg::OutDepth,
+    parameter  int unsigned ReportQueueDepth = oc_demod_pkg::ReportDepth,
+    localparam int unsigned SkidDepth        = 4,
+    localparam int unsigned StageDepth       = 2,
+    localparam int unsigned OutAddrW         = $clog2(QueueDepth),
+    localparam int unsigned OutCountW        = $clog2(QueueDepth + 1),
+    localparam int unsigned EntryW           = 64 + CarrierW + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -103,18 +106,19 @@ module oc_demod_out
   logic        [OutCountW-1:0] reserved;
   logic signed [  OutCountW:0] available;
 
-  assign available = signed'({1'b0, OutCountW'(OutDepth) - occupancy}) - signed'({1'b0, reserved});
+  assign available = signed'({1'b0, OutCountW'(QueueDepth) - occupancy}) -
+      signed'({1'b0, reserved});
 
   // ---------------------------------------------------------------------------
   // Side bursts
   // ---------------------------------------------------------------------------
-  side_state_e                side_state;
-  logic        [CarrierW-1:0] side_carrier_q;
-  logic        [  ClassW-1:0] side_class_q;
-  logic        [ StatusW-1:0] side_status_q;
-  logic        [Carriers-1:0] open_group;
-  logic                       side_take;
-  logic                       side_grant;
+  side_state_e                   side_state;
+  logic        [   CarrierW-1:0] side_carrier_q;
+  logic        [     ClassW-1:0] side_class_q;
+  logic        [    StatusW-1:0] side_status_q;
+  logic        [NumCarriers-1:0] open_group;
+  logic                          side_take;
+  logic                          side_grant;
 
   assign side.ready = rst_n && (side_state == SideIdle) && (skid_count == '0) &&
       !open_group[side.carrier] && !reserve;
@@ -145,8 +149,8 @@ module oc_demod_out
   // ---------------------------------------------------------------------------
   // Write selection
   // ---------------------------------------------------------------------------
-  logic        [  DataW-1:0] llrs_written   [Carriers];
-  logic        [  DataW-1:0] llrs_dropped   [Carriers];
+  logic        [  DataW-1:0] llrs_written   [NumCarriers];
+  logic        [  DataW-1:0] llrs_dropped   [NumCarriers];
   logic                      write;
   logic        [ EntryW-1:0] write_entry;
   logic                      write_llr;
@@ -305,7 +309,7 @@ module oc_demod_out
   end
 
   oc_ram_1r1w #(
-      .Depth(OutDepth),
+      .Depth(QueueDepth),
       .Width(EntryW)
   ) u_queue (
       .clk  (clk),
@@ -339,15 +343,15 @@ module oc_demod_out
   // ---------------------------------------------------------------------------
   // Reports
   // ---------------------------------------------------------------------------
-  logic                             report_push;
-  logic                             report_in_ready;
-  logic [$clog2(ReportDepth+1)-1:0] report_count;
+  logic                                  report_push;
+  logic                                  report_in_ready;
+  logic [$clog2(ReportQueueDepth+1)-1:0] report_count;
 
   assign report_push = stream_trailer && (trailer_status == StatusOk);
 
   oc_fifo #(
       .Width(64),
-      .Depth(ReportDepth)
+      .Depth(ReportQueueDepth)
   ) u_reports (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -5,10 +5,13 @@
 module oc_demod_ring
   import oc_demod_pkg::*;
 #(
-    localparam int unsigned Pairs = Carriers / 2,
-    localparam int unsigned PairW = CarrierW - 1,
-    localparam int unsigned RowW  = RingAddrW - 1,
-    localparam int unsigned BankW = RingAddrW
+    parameter  int unsigned NumCarriers = oc_demod_pkg::Carriers,
+    parameter  int unsigned Depth       = oc_demod_pkg::RingDepth,
+    localparam int unsigned Pairs       = NumCarriers / 2,
+    localparam int unsigned PairW       = $clog2(Pairs),
+    localparam int unsigned AddrW       = $clog2(Depth),
+    localparam int unsigned RowW        = AddrW - 1,
+    localparam int unsigned BankW       = AddrW
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,14 +45,14 @@ module oc_demod_ring
   // ---------------------------------------------------------------------------
   // Request registers
   // ---------------------------------------------------------------------------
-  logic                 uw_valid_q;
-  logic [    PairW-1:0] uw_pair_q;
-  logic                 uw_half_q;
-  logic [RingAddrW-1:0] uw_addr_q;
-  logic                 track_valid_q;
-  logic [    PairW-1:0] track_pair_q;
-  logic                 track_half_q;
-  logic [RingAddrW-1:0] track_addr_q;
+  logic             uw_valid_q;
+  logic [PairW-1:0] uw_pair_q;
+  logic             uw_half_q;
+  logic [AddrW-1:0] uw_addr_q;
+  logic             track_valid_q;
+  logic [PairW-1:0] track_pair_q;
+  logic             track_half_q;
+  logic [AddrW-1:0] track_addr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,14 +66,14 @@ module oc_demod_ring
 
   always_ff @(posedge clk) begin
     if (uw_take) begin
-      uw_pair_q <= uw_read.carrier[CarrierW-1:1];
+      uw_pair_q <= uw_read.carrier[PairW:1];
       uw_half_q <= uw_read.carrier[0];
-      uw_addr_q <= uw_read.addr;
+      uw_addr_q <= uw_read.addr[AddrW-1:0];
     end
     if (track_take) begin
-      track_pair_q <= track_read.carrier[CarrierW-1:1];
+      track_pair_q <= track_read.carrier[PairW:1];
       track_half_q <= track_read.carrier[0];
-      track_addr_q <= track_read.addr;
+      track_addr_q <= track_read.addr[AddrW-1:0];
     end
   end
 
@@ -82,9 +85,9 @@ module oc_demod_ring
   logic [RowW-1:0] uw_row   [2];
   logic [RowW-1:0] track_row;
 
-  assign uw_row[1] = uw_addr_q[RingAddrW-1:1];
+  assign uw_row[1] = uw_addr_q[AddrW-1:1];
   assign uw_row[0] = uw_row[1] + RowW'(uw_addr_q[0]);
-  assign track_row = track_addr_q[RingAddrW-1:1];
+  assign track_row = track_addr_q[AddrW-1:1];
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -104,11 +107,11 @@ module oc_demod_ring
           (track_addr_q[0] == 1'(parity));
       assign bank_re = read_uw || read_track;
       assign bank_raddr = read_uw ? {uw_half_q, uw_row[parity]} : {track_half_q, track_row};
-      assign bank_we = write && (write_carrier[CarrierW-1:1] == PairW'(pair)) &&
+      assign bank_we = write && (write_carrier[PairW:1] == PairW'(pair)) &&
           (write_addr[0] == 1'(parity));
 
       oc_ram_1r1w #(
-          .Depth(RingDepth),
+          .Depth(Depth),
           .Width(BeatW)
       ) u_bank (
           .clk  (clk),
@@ -116,7 +119,7 @@ module oc_demod_ring
           .raddr(bank_raddr),
           .rdata(bank_data[pair][parity]),
           .we   (bank_we),
-          .waddr({write_carrier[0], write_addr[RingAddrW-1:1]}),
+          .waddr({write_carrier[0], write_addr[AddrW-1:1]}),
           .wdata(write_data)
       );
     end

@@ -39,6 +39,7 @@ rtl/demod/oc_demod_regs.sv
 rtl/demod/oc_demod_plan_list.sv
 rtl/demod/oc_demod_plan_close.sv
 rtl/demod/oc_demod_plan.sv
+rtl/demod/oc_demod_region_queue.sv
 rtl/demod/oc_demod_ingest.sv
 rtl/demod/oc_demod_ring.sv
 rtl/demod/oc_demod_uw_corr.sv

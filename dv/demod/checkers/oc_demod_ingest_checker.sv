@@ -46,6 +46,7 @@ module oc_demod_ingest_checker
     input logic [CarrierW-1:0] pop_carrier,
     input logic                region_valid,
     input logic                region_ready,
+    input logic [CarrierW-1:0] region_carrier,
     input logic [  ClassW-1:0] pop_class,
     input logic                done,
     input logic [CarrierW-1:0] done_carrier,
@@ -247,5 +248,64 @@ module oc_demod_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (queued != '0) && (!region_valid || region_ready) |-> pop)
   else $error("%m: region queue holds a region but does not serve it");
+
+  a_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !region_valid || region_ready)
+  else $error("%m: region served over one the UW engine has not taken");
+
+  // ---------------------------------------------------------------------------
+  // Region wait
+  // ---------------------------------------------------------------------------
+  // A region is taken by the UW engine at the latest in the engine-ready
+  // cycle numbered WaitBound after its push, unless some other carrier was
+  // pushed twice while it waited.
+  localparam int unsigned WaitBound = 2 * Carriers - 1;
+
+  logic        [Carriers-1:0] waiting;
+  logic        [Carriers-1:0] excused;
+  logic        [Carriers-1:0] pushed_since[Carriers];
+  int unsigned                ready_count [Carriers];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= '0;
+    end else begin
+      for (int c = 0; c < Carriers; c++) begin
+        if (push && (push_carrier == CarrierW'(c))) begin
+          waiting[c]      <= 1'b1;
+          excused[c]      <= 1'b0;
+          pushed_since[c] <= '0;
+          ready_count[c]  <= 0;
+        end else if (waiting[c]) begin
+          if (region_valid && region_ready && (region_carrier == CarrierW'(c))) begin
+            waiting[c] <= 1'b0;
+          end
+          if (region_ready) begin
+            ready_count[c] <= ready_count[c] + 1;
+          end
+          if (push) begin
+            pushed_since[c][push_carrier] <= 1'b1;
+            if (pushed_since[c][push_carrier]) begin
+              excused[c] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Carriers; c++) begin : g_wait
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[c] && !excused[c] |-> ready_count[c] < WaitBound)
+    else
+      $error(
+          "%m: region of carrier %0d not taken in %0d engine-ready cycles",
+          c,
+          $sampled(
+              ready_count[c]
+          )
+      );
+  end
 
 endmodule

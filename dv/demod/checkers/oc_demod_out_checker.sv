@@ -12,20 +12,25 @@ module oc_demod_out_checker
     input logic rst_n,
 
     // Space
-    input logic [  OutCountW-1:0] occupancy,
-    input logic [  OutCountW-1:0] reserved,
-    input logic [  OutCountW-1:0] stored,
-    input logic [StageCountW-1:0] stage_count,
-    input logic                   read_back,
-    input logic                   stage_in_ready,
-    input logic                   stream_valid,
-    input logic                   skid_in_ready,
+    input logic       [  OutCountW-1:0] occupancy,
+    input logic       [  OutCountW-1:0] reserved,
+    input logic       [  OutCountW-1:0] stored,
+    input logic       [StageCountW-1:0] stage_count,
+    input logic                         read_back,
+    input logic                         stage_in_ready,
+    input logic                         stream_valid,
+    input beat_kind_e                   stream_kind,
+    input logic       [   CarrierW-1:0] stream_carrier,
+    input logic                         skid_in_ready,
+    input logic                         skid_empty,
 
     // Side bursts
     input logic                side_valid,
     input logic                side_ready,
     input logic [CarrierW-1:0] side_carrier,
     input logic [Carriers-1:0] open_group,
+    input logic                side_grant,
+    input logic                side_idle,
 
     // Queue writes
     input logic                write,
@@ -204,6 +209,60 @@ module oc_demod_out_checker
             out_llrs[m_burst_tdest]
         )
     );
+
+  // ---------------------------------------------------------------------------
+  // Groups in and out
+  // ---------------------------------------------------------------------------
+  // Once the unit holds no beat, every group that entered it, by a stream
+  // header or a side burst, has left it whole, but for the stream group
+  // still coming in.
+  group_e      given_state[Carriers];
+  int unsigned groups_in  [Carriers];
+  int unsigned groups_out [Carriers];
+  logic        drained;
+
+  assign drained = (occupancy == '0) && skid_empty && side_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Carriers; c++) begin
+        given_state[c] <= GroupIdle;
+        groups_in[c]   <= 0;
+        groups_out[c]  <= 0;
+      end
+    end else begin
+      if (stream_valid) begin
+        given_state[stream_carrier] <= step(stream_kind);
+      end
+      if (stream_valid && (stream_kind == KindHeader)) begin
+        groups_in[stream_carrier] <= groups_in[stream_carrier] + 1;
+      end
+      if (side_grant) begin
+        groups_in[side_carrier] <= groups_in[side_carrier] + 1;
+      end
+      if (out_take && (out_kind == KindTrailer)) begin
+        groups_out[m_burst_tdest] <= groups_out[m_burst_tdest] + 1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Carriers; c++) begin : g_drained
+    a_drained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drained |-> (out_state[c] == given_state[c]) &&
+        (groups_in[c] == groups_out[c] + ((given_state[c] != GroupIdle) ? 1 : 0)))
+    else
+      $error(
+          "%m: carrier %0d has %0d groups in and %0d out with the unit empty",
+          c,
+          $sampled(
+              groups_in[c]
+          ),
+          $sampled(
+              groups_out[c]
+          )
+      );
+  end
 
   a_report_on_trailer :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -203,7 +203,10 @@ coverage:
 # within its depth. A task that is undecided or does not finish fails.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := oc_cmd:safety oc_cmd:bound oc_cmd:cover \
-                 oc_place:grid oc_place:groups oc_place:cover
+                 oc_place:grid oc_place:groups oc_place:cover \
+                 oc_demod_out:groups oc_demod_out:llrs oc_demod_out:cover \
+                 oc_demod_ring:order oc_demod_ring:cover \
+                 oc_demod_region_queue:order oc_demod_region_queue:cover
 
 .PHONY: formal
 

@@ -131,8 +131,8 @@ module oc_demod_region_queue_fv
   // ---------------------------------------------------------------------------
   // A carrier has one region out at a time, so it is pushed only when it is
   // neither queued nor presented. Every other carrier is pushed at most once
-  // while the tracked region waits, which holds at full size because a
-  // carrier's regions are a slot apart.
+  // while the tracked region waits. A cut can break this at full size, and
+  // such a wait is left to the simulation checker.
   index_t                   tracked;
   index_t                   tracked_q;
   logic                     waiting;

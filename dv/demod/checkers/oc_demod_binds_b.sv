@@ -11,16 +11,20 @@ bind oc_demod_ring oc_demod_ring_checker u_ring_checker (
     .write          (write),
     .write_carrier  (write_carrier),
     .write_addr     (write_addr),
+    .write_data     (write_data),
     .uw_valid       (uw_read.valid),
     .uw_ready       (uw_read.ready),
     .uw_carrier     (uw_read.carrier),
     .uw_addr        (uw_read.addr),
     .uw_rsp_valid   (uw_read.rsp_valid),
+    .uw_data        (uw_read.data),
+    .uw_data_next   (uw_read.data_next),
     .track_valid    (track_read.valid),
     .track_ready    (track_read.ready),
     .track_carrier  (track_read.carrier),
     .track_addr     (track_read.addr),
-    .track_rsp_valid(track_read.rsp_valid)
+    .track_rsp_valid(track_read.rsp_valid),
+    .track_data     (track_read.data)
 );
 
 // -----------------------------------------------------------------------------
@@ -107,11 +111,16 @@ bind oc_demod_out oc_demod_out_checker u_out_checker (
     .read_back      (read_back),
     .stage_in_ready (stage_in_ready),
     .stream_valid   (stream.valid),
+    .stream_kind    (stream.kind),
+    .stream_carrier (stream.carrier),
     .skid_in_ready  (skid_in_ready),
+    .skid_empty     (skid_count == '0),
     .side_valid     (side.valid),
     .side_ready     (side.ready),
     .side_carrier   (side.carrier),
     .open_group     (open_group),
+    .side_grant     (side_grant),
+    .side_idle      (side_state == SideIdle),
     .write          (write),
     .write_data     (write_entry[63:0]),
     .write_dest     (write_entry[69:64]),

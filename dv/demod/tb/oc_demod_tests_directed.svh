@@ -14,6 +14,7 @@ class oc_demod_directed_test extends oc_demod_test;
   // Lists of one superframe from the plan, all taken before its first beat
   task send_lists(int unsigned sf);
     oc_demod_list built[$];
+    if (!env.samples.busy()) env.samples.current_sf = sf;
     env.plan.build(sf, built);
     foreach (built[i]) env.lists.add(built[i]);
     while (env.lists.busy() && env.sys.rst_n) @(posedge env.sys.clk);

@@ -231,9 +231,11 @@ endclass
 // sends, so that the bank close sweeps fifteen records at once. Carrier 23
 // (class 5) starts a window in each of its ten slots, each after the last
 // lookup has answered, so that the close finds a carrier with every slot
-// looked up. Carrier 21, which has no list, moves the input to the next two
-// superframes, and the open window of carrier 20 ends with GAP when the input
-// is two superframes ahead of it.
+// looked up. Carrier 24 (class 3, one record) stops before the end of its
+// first UW region, so that its region is only queued once the ingest ends the
+// window. Carrier 21, which has no list, moves the input to the next two
+// superframes, and the open windows of carriers 20 and 24 end with GAP when
+// the input is two superframes ahead of them.
 class oc_demod_test_silent_close extends oc_demod_directed_test;
 
   function new(oc_demod_env env);
@@ -244,17 +246,20 @@ class oc_demod_test_silent_close extends oc_demod_directed_test;
     env.plan.class_of[20] = 0;
     env.plan.class_of[22] = 0;
     env.plan.class_of[23] = 5;
+    env.plan.class_of[24] = 3;
     env.plan.span_slots   = 8;
     env.plan.esn0_db      = '{15.0};
-    for (int c = 20; c <= 23; c++) env.channel.set_level(c, 15.0);
+    for (int c = 20; c <= 24; c++) env.channel.set_level(c, 15.0);
   endfunction
 
   virtual task body();
     int unsigned mover[$] = '{21};
+    int unsigned short[$] = '{24};
 
     configure();
     send_lists(first_sf);
     send_shared(20, 21, first_sf, 0, 600, 1, 1);
+    send_fast(short, first_sf, 0, 40);
     for (int unsigned slot = 0; slot < 10; slot++) begin
       int unsigned symbol;
       symbol = slot * 1024 + BurstStart - env.plan.window;
@@ -268,8 +273,8 @@ class oc_demod_test_silent_close extends oc_demod_directed_test;
 
   virtual function void check();
     expect_only('{StatusGap});
-    if (env.measure.status_count[StatusGap] != 16)
-      tb_error("silent_close", $sformatf("%0d GAP trailers, want 16",
+    if (env.measure.status_count[StatusGap] != 17)
+      tb_error("silent_close", $sformatf("%0d GAP trailers, want 17",
                                          env.measure.status_count[StatusGap]));
   endfunction
 

@@ -132,9 +132,11 @@ test-demod: $(DEMOD_BUILD)/sim.f
 # Coverage
 # -----------------------------------------------------------------------------
 # Each block is measured alone. Every line of its test list is run in
-# Verilator from one coverage build per set of build options. A line of the
-# other simulator that fails in Verilator is left out of the figures and named
-# in the output. make coverage measures both blocks and fails if either fails.
+# Verilator from one coverage build per set of build options, except the lines
+# marked --no-coverage (long target measurements whose code the other lines
+# reach). A line of the other simulator that fails in Verilator is left out of
+# the figures and named in the output. make coverage measures both blocks and
+# fails if either fails.
 COV_BUILD := build/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_JOBS := $(JOBS)
@@ -198,14 +200,16 @@ coverage-btp coverage-demod:
 	: > $(COV_OUT)/runs.txt; \
 	while read -r name simulator seed words; do \
 	  case "$$name" in ""|\#*) continue ;; esac; \
-	  plusargs=""; options=""; known=0; \
+	  plusargs=""; options=""; known=0; skip=0; \
 	  for word in $$words; do \
 	    case "$$word" in \
 	      +*) plusargs="$$plusargs $$word" ;; \
 	      -D*|-G*) options="$$options $$word" ;; \
 	      --known-issue) known=1 ;; \
+	      --no-coverage) skip=1 ;; \
 	    esac; \
 	  done; \
+	  [ $$skip -eq 0 ] || continue; \
 	  index=$$((index + 1)); \
 	  dir=$(COV_OUT)/build_$$(echo "$$options" | cksum | cut -d' ' -f1); \
 	  case "$$built" in *" $$dir "*) ;; \

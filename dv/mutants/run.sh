@@ -72,6 +72,9 @@ run_mutant() {
   (cd "$dir" && timeout 900 bash -c "$(expand "$MUTANT_SIM" "$list" "$top" "$seed" "$args")") \
     >"$dir/sim.log" 2>&1
   status=$?
+  # Only the logs are kept, so that sixty copies do not fill the disk
+  rm -rf "${dir:?}"/rtl "${dir:?}"/dv "${dir:?}"/tools "${dir:?}"/lint "${dir:?}"/build \
+    "${dir:?}"/Makefile
   if [ $status -eq 0 ] || [ $status -eq 124 ]; then
     # A wall-clock time-out is no kill; only the testbench watchdog counts.
     echo "survived $id $unit $kind: SURVIVED ($file:$line, $test, exit $status)" >"$dir.result"

@@ -67,6 +67,7 @@ class oc_demod_env;
   logic [11:0]                  read_addr       [$];
   bit                           in_reset        = 1'b1;
   longint                       last_output     = 0;
+  bit                           draining        = 1'b0;
   longint                       last_write      = -1;
   logic [TuserW-1:0]            marked_user     = '1;
   longint                       marked_sample   = -1;
@@ -319,6 +320,7 @@ class oc_demod_env;
   // groups and reports in their queues.
   task drain(int unsigned quiet = 6000, longint unsigned limit = 400_000);
     longint unsigned begin_cycle;
+    draining                     = 1'b1;
     burst_sink.ready.held        = 1'b0;
     report_sink.ready.held       = 1'b0;
     burst_sink.ready.stall_ppm   = 0;

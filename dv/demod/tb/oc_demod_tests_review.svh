@@ -140,15 +140,19 @@ class oc_demod_test_output_stall extends oc_demod_test;
         env.report_sink.ready.held         = 1'b1;
         repeat (220_000) @(posedge env.sys.clk);
         env.report_sink.ready.held         = 1'b0;
-        env.burst_sink.ready.ready_percent = burst_ready;
-        env.burst_sink.ready.stall_ppm     = stall_ppm;
+        if (!env.draining) begin
+          env.burst_sink.ready.ready_percent = burst_ready;
+          env.burst_sink.ready.stall_ppm     = stall_ppm;
+        end
         repeat (10_000) @(posedge env.sys.clk);
-        env.burst_sink.ready.held = 1'b1;
+        // A stall that would start once the drain has begun is skipped, or
+        // the outputs would hold their last groups through the quiet time
+        env.burst_sink.ready.held = !env.draining;
         repeat (50_000) @(posedge env.sys.clk);
         env.burst_sink.ready.held = 1'b0;
         repeat (20_000) @(posedge env.sys.clk);
-        env.burst_sink.ready.held  = 1'b1;
-        env.report_sink.ready.held = 1'b1;
+        env.burst_sink.ready.held  = !env.draining;
+        env.report_sink.ready.held = !env.draining;
         repeat (50_000) @(posedge env.sys.clk);
         env.burst_sink.ready.held  = 1'b0;
         env.report_sink.ready.held = 1'b0;

@@ -394,8 +394,9 @@ class oc_demod_test_output_drop extends oc_demod_test;
     fork
       begin
         repeat (40_000) @(posedge env.sys.clk);
-        env.burst_sink.ready.held  = 1'b1;
-        env.report_sink.ready.held = 1'b1;
+        // No stall starts once the drain has begun
+        env.burst_sink.ready.held  = !env.draining;
+        env.report_sink.ready.held = !env.draining;
         repeat (60_000) @(posedge env.sys.clk);
         env.burst_sink.ready.held  = 1'b0;
         env.report_sink.ready.held = 1'b0;

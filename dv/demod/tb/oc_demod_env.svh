@@ -317,9 +317,13 @@ class oc_demod_env;
 
   // Waits until the sources are done and the outputs have been quiet a while.
   // Long stalls end here, because one longer than the quiet time would leave
-  // groups and reports in their queues.
+  // groups and reports in their queues. The quiet time counts from the later
+  // of the last output beat and the end of the stalls and the sources: a
+  // stall that was on when the drain began leaves no output beat behind it
+  // for longer than the quiet time, yet its queues still hold groups.
   task drain(int unsigned quiet = 6000, longint unsigned limit = 400_000);
     longint unsigned begin_cycle;
+    longint          quiet_from;
     draining                     = 1'b1;
     burst_sink.ready.held        = 1'b0;
     report_sink.ready.held       = 1'b0;
@@ -328,7 +332,11 @@ class oc_demod_env;
     burst_sink.ready.stall_left  = 0;
     report_sink.ready.stall_left = 0;
     begin_cycle = sys.cycle;
-    while (samples.busy() || lists.busy() || sys.cycle - longint'(last_output) < quiet) begin
+    quiet_from  = longint'(sys.cycle);
+    forever begin
+      if (samples.busy() || lists.busy()) quiet_from = longint'(sys.cycle);
+      if (last_output > quiet_from) quiet_from = last_output;
+      if (longint'(sys.cycle) - quiet_from >= longint'(quiet)) break;
       @(posedge sys.clk);
       if (sys.cycle - begin_cycle > limit) begin
         tb_error("env", $sformatf("outputs still busy %0d cycles after the input ended", limit));

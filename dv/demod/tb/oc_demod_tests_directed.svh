@@ -11,9 +11,11 @@ class oc_demod_directed_test extends oc_demod_test;
     super.new(env);
   endfunction
 
-  // Lists of one superframe from the plan, all taken before its first beat
+  // Lists of one superframe from the plan, all taken before its first beat.
+  // The list source sends a list only up to its lead ahead of current_sf.
   task send_lists(int unsigned sf);
     oc_demod_list built[$];
+    env.samples.current_sf = sf;
     env.plan.build(sf, built);
     foreach (built[i]) env.lists.add(built[i]);
     while (env.lists.busy() && env.sys.rst_n) @(posedge env.sys.clk);

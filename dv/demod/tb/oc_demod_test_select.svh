@@ -169,6 +169,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_silent_close t = new(env);
       test = t;
     end
+    "report_drop": begin
+      oc_demod_test_report_drop t = new(env);
+      test = t;
+    end
     "epoch_unserved": begin
       oc_demod_test_epoch_unserved t = new(env);
       test = t;

@@ -275,3 +275,36 @@ class oc_demod_test_silent_close extends oc_demod_directed_test;
   endfunction
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Report queue overflow
+// -----------------------------------------------------------------------------
+// Seventy-two bursts end OK while m_report is held, so that the 64-entry report
+// queue fills and the later reports are dropped.
+class oc_demod_test_report_drop extends oc_demod_directed_test;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    int unsigned counts[6] = '{12, 0, 0, 0, 0, 0};
+    env.plan.assign_classes(counts);
+    env.plan.span_slots = 6;
+    env.plan.esn0_db    = '{15.0};
+    for (int c = 0; c < Carriers; c++) env.channel.set_level(c, 15.0);
+    superframes = 1;
+  endfunction
+
+  virtual task body();
+    env.scoreboard.allow_report_drop = 1'b1;
+    env.report_sink.ready.held       = 1'b1;
+    super.body();
+  endtask
+
+  virtual function void check();
+    expect_all(StatusOk);
+    if (env.scoreboard.reports_dropped == 0) tb_error("report_drop", "no report dropped");
+  endfunction
+
+endclass

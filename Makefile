@@ -132,9 +132,12 @@ test-demod: $(DEMOD_BUILD)/sim.f
 # Coverage
 # -----------------------------------------------------------------------------
 # Each block is measured alone. Every line of its test list is run in
-# Verilator from one coverage build per set of build options. A line of the
-# other simulator that fails in Verilator is left out of the figures and named
-# in the output. make coverage measures both blocks and fails if either fails.
+# Verilator from one coverage build per set of build options, and lines that
+# name the same test, seed, plusargs and options run once. A line of the other
+# simulator that fails in Verilator is left out of the figures and named in the
+# output. A line marked --no-coverage is a larger copy of a Verilator line of
+# the same test and is not run here. make coverage measures both blocks and
+# fails if either fails.
 COV_BUILD := build/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_JOBS := $(JOBS)
@@ -163,20 +166,31 @@ coverage-demod: COV_REPORT   = $(call cov_report,demodulator,$(DEMOD_RTL_LIST),\
                                dv/demod/coverage/exclusions.txt,dv/demod/checkers/oc_demod_cover.sv,\
                                $(DEMOD_TB_TOP).u_dut)
 
-# One run from its line in runs.txt: name, build folder, test, seed, simulator
-# column, known-issue flag and plusargs
-COV_RUN = run=$$1; dir=$$2; name=$$3; seed=$$4; simulator=$$5; known=$$6; shift 6; \
+# One run from its line in runs.txt: name, build folder, test, seed, the
+# simulator columns of its lines, whether its failure fails the block (a
+# Verilator line not marked as a known issue) and plusargs
+COV_RUN = run=$$1; dir=$$2; name=$$3; seed=$$4; columns=$$5; strict=$$6; shift 6; \
   log=$(COV_OUT)/log/$$run.log; \
   if [ -x $$dir/V$(COV_TOP) ] && $$dir/V$(COV_TOP) +TEST=$$name +verilator+seed+$$seed \
        +verilator+rand+reset+2 "$$@" +verilator+coverage+file+$(COV_OUT)/runs/$$run.dat \
        < /dev/null > $$log 2>&1; then \
-    echo "counted $$name $$seed ($$simulator line)"; \
+    echo "counted $$name $$seed ($$columns)"; \
   else \
     rm -f $(COV_OUT)/runs/$$run.dat; \
-    if [ "$$simulator" = verilator ] && [ $$known -eq 0 ]; then \
+    if [ $$strict -eq 1 ]; then \
       touch $(COV_OUT)/log/$$run.fail; echo "FAIL $$name $$seed ($$log)"; \
-    else echo "not counted $$name $$seed ($$simulator line), fails in Verilator ($$log)"; fi; \
+    else echo "not counted $$name $$seed ($$columns), fails in Verilator ($$log)"; fi; \
   fi
+
+# Lines of lines.txt with the same build folder, test, seed and plusargs merge
+# into one run of runs.txt
+COV_MERGE = { key = $$2 " " $$3 " " $$4; for (i = 7; i <= NF; i++) key = key " " $$i; \
+    if (!(key in first)) { first[key] = $$0; columns[key] = $$5; order[++count] = key } \
+    else if (index("+" columns[key] "+", "+" $$5 "+") == 0) columns[key] = columns[key] "+" $$5; \
+    if ($$5 == "verilator" && $$6 == 0) strict[key] = 1 } \
+  END { for (n = 1; n <= count; n++) { key = order[n]; fields = split(first[key], word, " "); \
+      line = word[1] " " word[2] " " word[3] " " word[4] " " columns[key] " " (strict[key] ? 1 : 0); \
+      for (i = 7; i <= fields; i++) line = line " " word[i]; print line } }
 
 .PHONY: coverage coverage-btp coverage-demod
 
@@ -195,18 +209,22 @@ coverage-btp coverage-demod:
 	@rm -rf $(COV_OUT); mkdir -p $(COV_OUT)/runs $(COV_OUT)/log
 	@printf '%s\n' $(COV_SOURCES) > $(COV_OUT)/sim.f
 	@start=$$(date +%s); status=0; built=" "; index=0; \
-	: > $(COV_OUT)/runs.txt; \
+	: > $(COV_OUT)/lines.txt; \
 	while read -r name simulator seed words; do \
 	  case "$$name" in ""|\#*) continue ;; esac; \
-	  plusargs=""; options=""; known=0; \
+	  plusargs=""; options=""; known=0; skip=0; \
 	  for word in $$words; do \
 	    case "$$word" in \
 	      +*) plusargs="$$plusargs $$word" ;; \
 	      -D*|-G*) options="$$options $$word" ;; \
 	      --known-issue) known=1 ;; \
+	      --no-coverage) skip=1 ;; \
 	    esac; \
 	  done; \
 	  index=$$((index + 1)); \
+	  if [ $$skip -eq 1 ]; then \
+	    echo "not run $$name $$seed ($$simulator), marked --no-coverage"; continue; \
+	  fi; \
 	  dir=$(COV_OUT)/build_$$(echo "$$options" | cksum | cut -d' ' -f1); \
 	  case "$$built" in *" $$dir "*) ;; \
 	    *) built="$$built$$dir "; \
@@ -214,8 +232,9 @@ coverage-btp coverage-demod:
 	         < /dev/null > $$dir.log 2>&1 || echo "coverage: build failed, see $$dir.log" ;; \
 	  esac; \
 	  echo "$$(printf '%02d' $$index)_$${name}_$$seed $$dir $$name $$seed $$simulator" \
-	    "$$known$$plusargs" >> $(COV_OUT)/runs.txt; \
+	    "$$known$$plusargs" >> $(COV_OUT)/lines.txt; \
 	done < $(COV_LIST); \
+	awk '$(COV_MERGE)' $(COV_OUT)/lines.txt > $(COV_OUT)/runs.txt; \
 	xargs -P $(COV_JOBS) -L 1 sh -c '$(COV_RUN)' run < $(COV_OUT)/runs.txt; \
 	! ls $(COV_OUT)/log/*.fail > /dev/null 2>&1 || status=1; \
 	verilator_coverage --write $(COV_OUT)/merged.dat $(COV_OUT)/runs/*.dat \

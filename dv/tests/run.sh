@@ -28,7 +28,8 @@ mkdir -p "$logs" "$build/verilator"
 # Each line of the test list holds a name, a simulator (sim or verilator), a
 # seed and further words: +plusargs for the run, -D and -G for the build,
 # --random-init to start the design from random values (which Verilator always
-# does) and --known-issue for a listed failure that does not fail the run.
+# does), --known-issue for a listed failure that does not fail the run and
+# --no-coverage for a line that the coverage target does not run.
 declare -A verilator_dirs=()
 if [ ! -f "$test_list" ]; then
   echo "test: no $test_list"
@@ -47,6 +48,7 @@ while read -r name simulator seed words; do
       -D* | -G*) options="$options $word" ;;
       --random-init) random_init=1 ;;
       --known-issue) known=1 ;;
+      --no-coverage) ;;
       *) bad="unknown word $word" ;;
     esac
   done

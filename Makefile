@@ -132,11 +132,11 @@ test-demod: $(DEMOD_BUILD)/sim.f
 # Coverage
 # -----------------------------------------------------------------------------
 # Each block is measured alone. Every line of its test list is run in
-# Verilator from one coverage build per set of build options, and lines that
-# name the same test, seed, plusargs and options run once. A line of the other
-# simulator that fails in Verilator is left out of the figures and named in the
-# output. A line marked --no-coverage is a larger copy of a Verilator line of
-# the same test and is not run here. make coverage measures both blocks and
+# Verilator from one coverage build per set of build options, except the lines
+# marked --no-coverage (long target measurements whose code the other lines
+# reach), and lines that name the same test, seed, plusargs and options run
+# once. A line of the other simulator that fails in Verilator is left out of
+# the figures and named in the output. make coverage measures both blocks and
 # fails if either fails.
 COV_BUILD := build/coverage
 COV_FLAGS := --coverage-line --coverage-user
@@ -253,7 +253,10 @@ coverage-btp coverage-demod:
 # within its depth. A task that is undecided or does not finish fails.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := oc_cmd:safety oc_cmd:bound oc_cmd:cover \
-                 oc_place:grid oc_place:groups oc_place:cover
+                 oc_place:grid oc_place:groups oc_place:cover \
+                 oc_demod_out:groups oc_demod_out:llrs oc_demod_out:cover \
+                 oc_demod_ring:order oc_demod_ring:cover \
+                 oc_demod_region_queue:order oc_demod_region_queue:cover
 
 .PHONY: formal
 

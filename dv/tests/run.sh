@@ -29,7 +29,7 @@ mkdir -p "$logs" "$build/verilator"
 # seed and further words: +plusargs for the run, -D and -G for the build,
 # --random-init to start the design from random values (which Verilator always
 # does), --known-issue for a listed failure that does not fail the run and
-# --no-coverage for a line that the coverage target does not run.
+# --no-coverage for a line that the coverage runs leave out.
 declare -A verilator_dirs=()
 if [ ! -f "$test_list" ]; then
   echo "test: no $test_list"

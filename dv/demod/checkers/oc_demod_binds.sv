@@ -71,7 +71,7 @@ bind oc_demod_top oc_demod_cover u_cover (
     .region_base    (u_ingest.base),
     .ring_stored    (window.stored),
     .ring_tail      (window.tail),
-    .region_lists   (u_ingest.list_any),
+    .region_lists   (u_ingest.u_queue.list_any),
     .symbol_valid   (symbols.valid),
     .symbol_kind    (symbols.kind),
     .modulation     (modcod.entry.modulation),

@@ -11,16 +11,20 @@ bind oc_demod_ring oc_demod_ring_checker u_ring_checker (
     .write          (write),
     .write_carrier  (write_carrier),
     .write_addr     (write_addr),
+    .write_data     (write_data),
     .uw_valid       (uw_read.valid),
     .uw_ready       (uw_read.ready),
     .uw_carrier     (uw_read.carrier),
     .uw_addr        (uw_read.addr),
     .uw_rsp_valid   (uw_read.rsp_valid),
+    .uw_data        (uw_read.data),
+    .uw_data_next   (uw_read.data_next),
     .track_valid    (track_read.valid),
     .track_ready    (track_read.ready),
     .track_carrier  (track_read.carrier),
     .track_addr     (track_read.addr),
-    .track_rsp_valid(track_read.rsp_valid)
+    .track_rsp_valid(track_read.rsp_valid),
+    .track_data     (track_read.data)
 );
 
 // -----------------------------------------------------------------------------
@@ -40,6 +44,7 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .stored            (stored),
     .base              (base),
     .tail              (window.tail),
+    .shown             (window.stored),
     .beat_carrier_valid(beat_valid),
     .beat_carrier      (beat_carrier),
     .start             (start),
@@ -54,6 +59,7 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .rsp_valid         (lookup.rsp_valid),
     .push              (push),
     .push_carrier      (push_carrier),
+    .entry_cut         (cut_region),
     .push_class        (push_class),
     .pop               (pop),
     .pop_carrier       (pop_carrier),
@@ -66,7 +72,8 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .done              (region.done),
     .done_carrier      (region.done_carrier),
     .end_valid         (window.end_valid),
-    .end_carrier       (window.end_carrier)
+    .end_carrier       (window.end_carrier),
+    .end_count         (window.end_count)
 );
 
 bind oc_demod_ingest oc_if_checker #(
@@ -104,11 +111,16 @@ bind oc_demod_out oc_demod_out_checker u_out_checker (
     .read_back      (read_back),
     .stage_in_ready (stage_in_ready),
     .stream_valid   (stream.valid),
+    .stream_kind    (stream.kind),
+    .stream_carrier (stream.carrier),
     .skid_in_ready  (skid_in_ready),
+    .skid_empty     (skid_count == '0),
     .side_valid     (side.valid),
     .side_ready     (side.ready),
     .side_carrier   (side.carrier),
     .open_group     (open_group),
+    .side_grant     (side_grant),
+    .side_idle      (side_state == SideIdle),
     .write          (write),
     .write_data     (write_entry[63:0]),
     .write_dest     (write_entry[69:64]),

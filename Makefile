@@ -241,7 +241,8 @@ coverage-btp coverage-demod:
 	  > $(COV_OUT)/log/merge.log 2>&1 || { cat $(COV_OUT)/log/merge.log; exit 1; }; \
 	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-min 1 $(COV_OUT)/merged.dat \
 	  > $(COV_OUT)/log/annotate.log 2>&1 || { cat $(COV_OUT)/log/annotate.log; exit 1; }; \
-	$(COV_REPORT) --merged $(COV_OUT)/merged.dat --runs $(COV_OUT)/runs || status=1; \
+	$(COV_REPORT) --merged $(COV_OUT)/merged.dat --runs $(COV_OUT)/runs \
+	  --failed-runs $$(ls $(COV_OUT)/log/*.fail 2> /dev/null | wc -l) || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 

@@ -170,6 +170,7 @@ def main():
     parser.add_argument("--scope", required=True)
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--failed-runs", type=int, default=0)
     options = parser.parse_args()
 
     points = read_points(options.merged)
@@ -258,6 +259,8 @@ def main():
         errors.append(f"line coverage {percent(totals[0], totals[1]):.1f}% is below {options.minimum:g}%")
     if percent(totals[2], totals[3]) < options.minimum:
         errors.append(f"branch coverage {percent(totals[2], totals[3]):.1f}% is below {options.minimum:g}%")
+    if options.failed_runs:
+        errors.append(f"failing Verilator lines of the test list: {options.failed_runs}")
     if missed:
         errors.append(f"cover points never hit: {' '.join(missed)}")
     if absent:

@@ -11,7 +11,8 @@ class oc_demod_directed_test extends oc_demod_test;
     super.new(env);
   endfunction
 
-  // Lists of one superframe from the plan, all taken before its first beat
+  // Lists of one superframe from the plan, all taken before its first beat.
+  // The list source sends a list only up to its lead ahead of current_sf.
   task send_lists(int unsigned sf);
     oc_demod_list built[$];
     if (!env.samples.busy()) env.samples.current_sf = sf;
@@ -276,6 +277,39 @@ class oc_demod_test_silent_close extends oc_demod_directed_test;
     if (env.measure.status_count[StatusGap] != 17)
       tb_error("silent_close", $sformatf("%0d GAP trailers, want 17",
                                          env.measure.status_count[StatusGap]));
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
+// Report queue overflow
+// -----------------------------------------------------------------------------
+// Seventy-two bursts end OK while m_report is held, so that the 64-entry report
+// queue fills and the later reports are dropped.
+class oc_demod_test_report_drop extends oc_demod_directed_test;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    int unsigned counts[6] = '{12, 0, 0, 0, 0, 0};
+    env.plan.assign_classes(counts);
+    env.plan.span_slots = 6;
+    env.plan.esn0_db    = '{15.0};
+    for (int c = 0; c < Carriers; c++) env.channel.set_level(c, 15.0);
+    superframes = 1;
+  endfunction
+
+  virtual task body();
+    env.scoreboard.allow_report_drop = 1'b1;
+    env.report_sink.ready.held       = 1'b1;
+    super.body();
+  endtask
+
+  virtual function void check();
+    expect_all(StatusOk);
+    if (env.scoreboard.reports_dropped == 0) tb_error("report_drop", "no report dropped");
   endfunction
 
 endclass

@@ -622,7 +622,8 @@ a is its angle (no normalization, 7.7):
     F = F + ((16 a) >>> KI)                    F is 18 bits, saturated
 
 so the first data symbol of the block is derotated with the corrected phase. Per block the loop has a phase gain of 2^-KP and a frequency gain of
-64 / 2^KI. With KP = 1 it is stable for KI of 8 and more.
+64 / 2^KI. With KP = 1 it is stable for KI of 5 and more, and the reset
+value of 8 keeps its phase error low at the lowest Es/N0.
 
 7.5 Demapping
 -------------

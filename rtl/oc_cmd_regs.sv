@@ -125,9 +125,7 @@ module oc_cmd_regs
   // ---------------------------------------------------------------------------
   // Write channel
   // ---------------------------------------------------------------------------
-  logic                     aw_full;
   logic      [AxiAddrW-1:0] aw_addr;
-  logic                     w_full;
   logic      [AxiDataW-1:0] w_data;
   logic                     write_fire;
   logic                     write_error;
@@ -139,15 +137,31 @@ module oc_cmd_regs
   mcs_reg_t                 mcs_fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Ready is gated by rst_n to avoid taking a transfer during reset.
-  assign s_axil_awready = rst_n & ~aw_full & ~s_axil_bvalid;
-  assign s_axil_wready  = rst_n & ~w_full & ~s_axil_bvalid;
-  assign write_fire     = aw_full & w_full & ~s_axil_bvalid;
+  oc_axil_write #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW)
+  ) u_write (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .write_addr    (aw_addr),
+      .write_data    (w_data),
+      .write_fire    (write_fire),
+      .write_error   (write_error)
+  );
 
-  assign queue_full     = (cmd_reserved >= QueueCountW'(CmdDepth));
-  assign lead_legal     = (w_data[LeadW-1:0] != '0) && (w_data[LeadW-1:0] <= LeadW'(LeadMax));
-  assign push_fields    = push_reg_t'(w_data);
-  assign mcs_fields     = mcs_reg_t'(w_data);
+  assign queue_full  = (cmd_reserved >= QueueCountW'(CmdDepth));
+  assign lead_legal  = (w_data[LeadW-1:0] != '0) && (w_data[LeadW-1:0] <= LeadW'(LeadMax));
+  assign push_fields = push_reg_t'(w_data);
+  assign mcs_fields  = mcs_reg_t'(w_data);
 
   always_comb begin
     case (aw_addr)
@@ -158,34 +172,6 @@ module oc_cmd_regs
       RegLead, RegMinLead: write_error = !lead_legal;
       default: write_error = 1'b1;
     endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_full       <= 1'b0;
-      aw_addr       <= '0;
-      w_full        <= 1'b0;
-      w_data        <= '0;
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RespOkay;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_full <= 1'b1;
-        aw_addr <= s_axil_awaddr;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_full <= 1'b1;
-        w_data <= s_axil_wdata;
-      end
-      if (write_fire) begin
-        aw_full       <= 1'b0;
-        w_full        <= 1'b0;
-        s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= write_error ? RespSlverr : RespOkay;
-      end else if (s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------

@@ -64,7 +64,6 @@ module oc_demod_regs
   // Addresses
   // ---------------------------------------------------------------------------
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlverr = 2'b10;
 
   localparam logic [AxiAddrW-1:0] RegId = 12'h000;
   localparam logic [AxiAddrW-1:0] RegStatus = 12'h004;
@@ -165,9 +164,7 @@ module oc_demod_regs
   // ---------------------------------------------------------------------------
   // Write channel
   // ---------------------------------------------------------------------------
-  logic                aw_full;
   logic [AxiAddrW-1:0] aw_addr;
-  logic                w_full;
   logic [AxiDataW-1:0] w_data;
   logic                write_fire;
   logic                write_error;
@@ -177,9 +174,26 @@ module oc_demod_regs
   logic                write_bank_word;
   logic                write_refused;
 
-  assign s_axil_awready = rst_n & ~aw_full & ~s_axil_bvalid;
-  assign s_axil_wready  = rst_n & ~w_full & ~s_axil_bvalid;
-  assign write_fire     = aw_full & w_full & ~s_axil_bvalid;
+  oc_axil_write #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW)
+  ) u_write (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .write_addr    (aw_addr),
+      .write_data    (w_data),
+      .write_fire    (write_fire),
+      .write_error   (write_error)
+  );
 
   // Bank of an EPOCH or MODCOD word, and whether the write is refused
   assign write_modcod   = (aw_addr[AxiAddrW-1:7] == ModcodPage) && (aw_addr[1:0] == 2'b00);
@@ -190,34 +204,6 @@ module oc_demod_regs
   assign write_error    = write_refused
                        || ((aw_addr == RegWindow) && (w_data[WindowW-1:0] > WindowW'(WindowMax)));
   assign write_ok       = write_fire & ~write_error;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_full       <= 1'b0;
-      aw_addr       <= '0;
-      w_full        <= 1'b0;
-      w_data        <= '0;
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RespOkay;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_full <= 1'b1;
-        aw_addr <= s_axil_awaddr;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_full <= 1'b1;
-        w_data <= s_axil_wdata;
-      end
-      if (write_fire) begin
-        aw_full       <= 1'b0;
-        w_full        <= 1'b0;
-        s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= write_error ? RespSlverr : RespOkay;
-      end else if (s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Writable registers

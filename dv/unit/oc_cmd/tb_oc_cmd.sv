@@ -1185,8 +1185,8 @@ module tb_oc_cmd;
       write_ok(RegIrqStatus, 32'h42);
       begin
         settle();
-        while (!((dut.u_regs.aw_full || (awvalid && awready))
-                 && (dut.u_regs.w_full || (wvalid && wready)) && !dut.u_regs.write_fire)) begin
+        while (!((dut.u_regs.u_write.aw_full || (awvalid && awready))
+                 && (dut.u_regs.u_write.w_full || (wvalid && wready)) && !dut.u_regs.write_fire)) begin
           @(negedge clk);
           settle();
         end

@@ -216,7 +216,11 @@ bind oc_top oc_ready_checker #(
 // -----------------------------------------------------------------------------
 // Binds of the placer, sequencer and terminal store are shared with their unit
 // testbenches and listed in checkers.f.
-bind oc_cmd oc_cmd_checker u_cmd_checker (.*);
+bind oc_cmd oc_cmd_checker u_cmd_checker (
+    .*,
+    .write_fire (u_regs.write_fire),
+    .write_error(u_regs.write_error)
+);
 
 bind oc_mcs oc_mcs_checker u_mcs_checker (
     .clk            (clk),

@@ -29,6 +29,10 @@ module oc_cmd_checker
     input logic                s_axil_rready,
     input logic                irq,
 
+    // Write decision of the register block
+    input logic write_fire,
+    input logic write_error,
+
     // Queues
     input logic                   cmd_push_valid,
     input logic                   cmd_push_ready,
@@ -79,6 +83,7 @@ module oc_cmd_checker
   logic                   ar_take;
   logic                   r_take;
   logic                   resp_push;
+  logic [            1:0] bresp_expected;
 
   assign aw_take   = s_axil_awvalid && s_axil_awready;
   assign w_take    = s_axil_wvalid && s_axil_wready;
@@ -86,6 +91,8 @@ module oc_cmd_checker
   assign ar_take   = s_axil_arvalid && s_axil_arready;
   assign r_take    = s_axil_rvalid && s_axil_rready;
   assign resp_push = resp_push_valid && resp_push_ready;
+
+  assign bresp_expected = write_error ? 2'b10 : 2'b00;
 
   // The reset check needs a known start, as it has no reset of its own.
   initial in_reset = 1'b0;
@@ -186,6 +193,13 @@ module oc_cmd_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid |-> aw_open == 2'd1 && w_open == 2'd1)
   else $error("%m: write response without address and data");
+
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_fire |=> s_axil_bvalid && s_axil_bresp == $past(
+      bresp_expected
+  ))
+  else $error("%m: write answered with the wrong response code");
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) ar_open <= 2'd1)

@@ -34,6 +34,7 @@ bind oc_demod_regs oc_demod_regs_checker #(
                      bank_entry[0][7], bank_entry[0][6], bank_entry[0][5], bank_entry[0][4],
                      bank_entry[0][3], bank_entry[0][2], bank_entry[0][1], bank_entry[0][0]}),
     .write_fire    (write_fire),
+    .write_error   (write_error),
     .write_refused (write_refused)
 );
 

@@ -38,6 +38,7 @@ module oc_demod_regs_checker
     input logic [1:0][EpochW-1:0]               epoch_first,
     input logic [1:0][Modcods-1:0][$bits(modcod_entry_t)-1:0] bank_words,
     input logic                                 write_fire,
+    input logic                                 write_error,
     input logic                                 write_refused
 );
 
@@ -53,12 +54,17 @@ module oc_demod_regs_checker
   else $error("irq high in reset");
 
   // ---------------------------------------------------------------------------
-  // Responses hold until taken
+  // Responses
   // ---------------------------------------------------------------------------
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
   else $error("write response changed before it was taken");
+
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_fire |=> s_axil_bvalid && (s_axil_bresp == ($past(write_error) ? 2'b10 : 2'b00)))
+  else $error("write answered with the wrong response code");
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,9 +117,8 @@ module oc_demod_regs_checker
       |=> $stable(epoch_valid) && $stable(epoch_first) && $stable(bank_words))
   else $error("refused bank write changed a bank");
 
-  a_refused_write_slverr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_fire && write_refused |=> s_axil_bvalid && (s_axil_bresp == 2'b10))
-  else $error("refused bank write answered without SLVERR");
+  a_refused_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire && write_refused |-> write_error)
+  else $error("refused bank write not answered with SLVERR");
 
 endmodule

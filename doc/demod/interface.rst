@@ -507,21 +507,39 @@ M(p^) is 0.
 7.2 Timing
 ----------
 
-At p^ = 0 or p^ = 4W the fraction mu is 0. Otherwise, with
-N = M(p^+1) - M(p^-1) and Q = 2 M(p^) - M(p^-1) - M(p^+1) (Q > 0 at a
-strict maximum), the parabolic fraction f is taken in 1/64 sample and mapped
-to mu in 1/16 sample by the table MU:
+The timing fraction mu comes from the best candidate's neighbours. With
+both neighbours (0 < p^ < 4W), N = M(p^+1) - M(p^-1) and
+Q = 2 M(p^) - M(p^-1) - M(p^+1) (Q > 0 at a strict maximum), the parabolic
+fraction f is taken in 1/64 sample and mapped to mu in 1/16 sample by the
+table MU:
 
 .. code-block:: text
 
     f  = min(32, floor((64 |N| + Q) / (2 Q)))
     mu = sign(N) * MU[f]                               range -8 to 8
 
+At an edge of the search (p^ = 0 or p^ = 4W, with W above 0) only the inner
+neighbour is there, M_in = M(1) or M(4W - 1). A burst up to a quarter symbol
+inside the edge has its best candidate there, so its fraction is taken from
+the ratio of M_in to M(p^) and mapped by the table EDGE, with mu counted
+toward the inner neighbour:
+
+.. code-block:: text
+
+    f  = min(32, floor((64 M_in + M(p^)) / (2 M(p^))))
+    mu = EDGE[f] at p^ = 0, -EDGE[f] at p^ = 4W           range -8 to 8
+
+When M(p^) is 0, or W is 0, mu is 0.
+
 The parabola through three points of the metric reads a timing offset short
 of the true one, because the metric of the raised-cosine pulse is flatter
 than a parabola near its peak. MU undoes that for roll-off 0.2: MU[f] is the
-offset, in 1/32 symbol and rounded, whose noise-free metric gives the
-parabolic fraction f / 128 symbol. The table is listed below.
+offset, in 1/32 symbol and rounded, at which the squared pulse, taken at the
+best candidate and its two neighbours, gives the parabolic fraction f / 128
+symbol. EDGE[f] is the offset toward the inner neighbour, in 1/32 symbol,
+rounded and limited to plus or minus 8, at which the squared pulse gives the
+ratio f / 32 of the inner neighbour to the best candidate. The two tables are
+listed below.
 
 ===== =============================================================
 f     MU[f]
@@ -530,6 +548,15 @@ f     MU[f]
 8-15  3, 3, 3, 4, 4, 4, 5, 5
 16-23 5, 5, 6, 6, 6, 6, 6, 7
 24-32 7, 7, 7, 7, 7, 8, 8, 8, 8
+===== =============================================================
+
+===== =============================================================
+f     EDGE[f]
+===== =============================================================
+0-7   -8, -8, -8, -8, -7, -6, -5, -4
+8-15  -3, -3, -2, -1, 0, 0, 1, 1
+16-23 2, 2, 3, 3, 4, 4, 5, 5
+24-32 5, 6, 6, 6, 7, 7, 7, 8, 8
 ===== =============================================================
 
 The timing field is 16 (p^ - 2W) + mu, in 1/32 symbol. Burst symbol k sits

@@ -21,6 +21,7 @@ class oc_demod_ref_dsp;
   static int     sin_table  [1024];
   static int     taps       [16][4];
   static int     mu_table   [33];
+  static int     edge_table [33];
   static int     pulse_table[9];
   static real    cordic_gain;
 
@@ -89,6 +90,8 @@ class oc_demod_ref_dsp;
 
     mu_table = '{0, 0, 1, 1, 1, 2, 2, 3, 3, 3, 3, 4, 4, 4, 5, 5, 5, 5, 6, 6, 6, 6, 6, 7, 7, 7, 7,
                  7, 7, 8, 8, 8, 8};
+    edge_table = '{-8, -8, -8, -8, -7, -6, -5, -4, -3, -3, -2, -1, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5,
+                   5, 5, 6, 6, 6, 7, 7, 7, 8, 8};
     pulse_table = '{1024, 1022, 1017, 1009, 997, 982, 965, 944, 920};
 
     tables_ready = 1;
@@ -249,6 +252,13 @@ class oc_demod_ref_dsp;
       if (fine > 32) fine = 32;
       mu = mu_table[fine];
       if (n < 0) mu = -mu;
+    end else if (w > 0 && m[best] > 0) begin
+      // Edge candidate, counted toward its one inner neighbour
+      n    = (best == 0) ? m[1] : m[best-1];
+      fine = (64 * n + m[best]) / (2 * m[best]);
+      if (fine > 32) fine = 32;
+      mu = edge_table[fine];
+      if (best != 0) mu = -mu;
     end
     timing = 16 * (best - 2 * w) + int'(mu);
     t0     = 16 * (32 - 2 * w + best) + int'(mu);

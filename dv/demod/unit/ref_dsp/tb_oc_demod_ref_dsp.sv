@@ -106,6 +106,44 @@ module tb_oc_demod_ref_dsp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Timing fraction at an edge of the search
+  // ---------------------------------------------------------------------------
+  // The UW of amplitude peak per component on the edge candidate and of
+  // amplitude inner one sample inward, so M_in / M(p^) is (inner / peak)^2.
+  task automatic check_edge(string name, int w, bit at_end, int peak, int inner, int best_expected,
+                            int timing_expected);
+    bit     [127:0] uw = 128'h8E71B24D_C3A5960F_5E4D3A27_1ACFFC1D;
+    int             r_i[], r_q[];
+    int             start, step, u_i, u_q;
+    bit             detected;
+    int             metric, timing, freq, phase64, t0, gain, gain_shift, best;
+    longint         m_best, e_best;
+
+    r_i  = new[4 * w + 127];
+    r_q  = new[4 * w + 127];
+    start = at_end ? 4 * w : 0;
+    step  = at_end ? -1 : 1;
+    foreach (r_i[n]) begin
+      r_i[n] = 0;
+      r_q[n] = 0;
+    end
+    for (int k = 0; k < 64; k++) begin
+      oc_demod_ref_dsp::uw_symbol(uw, k, u_i, u_q);
+      r_i[start+2*k] = peak * u_i;
+      r_q[start+2*k] = peak * u_q;
+      if (w > 0) begin
+        r_i[start+step+2*k] = inner * u_i;
+        r_q[start+step+2*k] = inner * u_q;
+      end
+    end
+    oc_demod_ref_dsp::uw_search(r_i, r_q, w, uw, 144, detected, metric, timing, freq, phase64, t0,
+                                gain, gain_shift, best, m_best, e_best);
+    check({name, " best"}, best, best_expected);
+    check({name, " timing"}, timing, timing_expected);
+    check({name, " t0"}, t0, 512 + timing_expected);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
   initial begin
@@ -185,6 +223,15 @@ module tb_oc_demod_ref_dsp;
     end
 
     check_clean_burst();
+
+    // Edge fractions: f = 20 gives EDGE 4, f = 0 gives -8, toward the inner side
+    check_edge("edge p=0 f=20", 1, 0, 256, 202, 0, -32 + 4);
+    check_edge("edge p=4W f=20", 1, 1, 256, 202, 4, 32 - 4);
+    check_edge("edge p=0 f=0", 2, 0, 256, 0, 0, -64 - 8);
+    check_edge("edge p=4W f=0", 2, 1, 256, 0, 8, 64 + 8);
+    check_edge("edge p=0 f=32", 1, 0, 256, 256, 0, -32 + 8);
+    check_edge("edge W=0", 0, 0, 256, 202, 0, 0);
+    check_edge("edge M=0", 1, 0, 0, 0, 0, -32);
 
     if (failures == 0) $display("PASS tb_oc_demod_ref_dsp %0d checks", checks);
     else $error("FAIL tb_oc_demod_ref_dsp %0d of %0d checks", failures, checks);

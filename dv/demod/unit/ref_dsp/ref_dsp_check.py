@@ -19,6 +19,9 @@ LOG=[rnd(160*math.log10(1+(i+0.5)/64)) for i in range(64)]
 COS=[rnd(2047*math.cos(2*math.pi*i/1024)) for i in range(1024)]
 SIN=[rnd(2047*math.sin(2*math.pi*i/1024)) for i in range(1024)]
 TAPS=[[0,256,0,0],[-5,247,16,-3],[-9,236,34,-5],[-12,224,52,-8],[-14,210,70,-10],[-15,195,89,-12],[-16,179,107,-14],[-16,162,126,-15],[-16,144,144,-16],[-15,126,162,-16],[-14,107,179,-16],[-12,89,195,-15],[-10,70,210,-14],[-8,52,224,-12],[-5,34,236,-9],[-3,16,247,-5]]
+MU=[0,0,1,1,1,2,2,3,3,3,3,4,4,4,5,5,5,5,6,6,6,6,6,7,7,7,7,7,7,8,8,8,8]
+EDGE=[-8,-8,-8,-8,-7,-6,-5,-4,-3,-3,-2,-1,0,0,1,1,2,2,3,3,4,4,5,5,5,6,6,6,7,7,7,8,8]
+PULSE=[1024,1022,1017,1009,997,982,965,944,920]
 def sat(v,n): return max(-(1<<(n-1)),min((1<<(n-1))-1,v))
 def cordic(x,y,norm):
   h=0
@@ -55,7 +58,10 @@ def search(ri,rq,w,uw,T):
   mu=0
   if 0<best<C-1:
     N=M[best+1]-M[best-1]; Q=2*M[best]-M[best-1]-M[best+1]
-    mu=(16*abs(N)+Q)//(2*Q); mu=-mu if N<0 else mu
+    mu=MU[min(32,(64*abs(N)+Q)//(2*Q))]; mu=-mu if N<0 else mu
+  elif w>0 and M[best]>0:
+    inner=M[1] if best==0 else M[best-1]
+    mu=EDGE[min(32,(64*inner+M[best])//(2*M[best]))]; mu=-mu if best>0 else mu
   timing=16*(best-2*w)+mu; t0=16*(32-2*w+best)+mu
   cs=CS[best]; X=Y=0
   for s in range(1,4):
@@ -66,9 +72,9 @@ def search(ri,rq,w,uw,T):
   if m3==0: g,e=128,0
   else:
     L=m3.bit_length()-1; g=(m3>>(L-7)) if L>=7 else (m3<<(7-L)); e=L-7+h3
-  return [det,metric,timing,F,P64,t0,G[g-128],8+e,best,M[best],E[best]]
+  return [det,metric,timing,F,P64,t0,(G[g-128]*PULSE[abs(mu)]+512)>>10,8+e,best,M[best],E[best]]
 def track(x_i,x_q,w,t0,gain,s,P,F,pilot,kp,ki,stored):
-  f=t0%16; first=32-2*w; zs=[]; pil=0; Ai=Aq=0; R=Q2=0
+  f=t0%16; first=32-2*w; zs=[]; pil=0; Ai=Aq=0; S=Q2=0
   for k in range(64,960):
     n=(t0>>4)+2*k; j=n-first
     if j+2>=stored: break
@@ -81,16 +87,17 @@ def track(x_i,x_q,w,t0,gain,s,P,F,pilot,kp,ki,stored):
     b=(k-64)%64
     if b<8:
       pi_,pq=1-2*((pilot>>(2*b))&1),1-2*((pilot>>(2*b+1))&1)
-      Ai+=zi*pi_+zq*pq; Aq+=zq*pi_-zi*pq; R+=pi_*zi+pq*zq; Q2+=zi*zi+zq*zq; pil+=1
+      Ai+=zi*pi_+zq*pq; Aq+=zq*pi_-zi*pq; Q2+=zi*zi+zq*zq; pil+=1
     else: zs.append((zi,zq))
     if b==7:
+      Ai=sat(Ai,16); Aq=sat(Aq,16); S+=Ai*Ai+Aq*Aq
       a,_,_=cordic(Ai,Aq,False)
       P=(P+F+((16*a)>>kp))%(1<<20); F=sat(F+((16*a)>>ki),18); Ai=Aq=0
     else: P=(P+F)%(1<<20)
   es=0
   if pil==112:
-    den=224*Q2-R*R
-    es=-2048 if R==0 else (2047 if den<=0 else sat(D(R*R)-D(den),12))
+    sig=S-2*Q2; noi=16*Q2-S
+    es=-2048 if sig<=0 else (2047 if noi<=0 else sat(D(sig)-D(noi),12))
   return zs,es
 def points(entry):
   mod=entry&3; r1=(entry>>7)&1023; r2=(entry>>17)&1023

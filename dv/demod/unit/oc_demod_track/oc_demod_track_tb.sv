@@ -306,7 +306,7 @@ module oc_demod_track_tb;
     item.burst.status = StatusOk;
 
     p = $urandom_range(0, 4 * item.w);
-    mu = (p == 0 || p == 4 * item.w) ? 0 : $urandom_range(0, 16) - 8;
+    mu = (item.w == 0) ? 0 : $urandom_range(0, 16) - 8;
     item.estimate = '0;
     item.estimate.detected = (item.kind == CaseDetected);
     item.estimate.metric = Db16W'($urandom);

@@ -7,9 +7,11 @@
 // -----------------------------------------------------------------------------
 // Every burst sits edge_near to edge_far symbols inside one window edge, a
 // legal offset. Up to a quarter symbol inside, the edge candidate wins and
-// its fraction is 0. The requirements' bounds on timing and Es/N0 error and
-// on the bit error rate are checked on these bursts alone. The rate bound
-// holds at 1 dB above the ideal receiver's 1e-2 point, so +LEVEL sets it.
+// its fraction comes from its one inner neighbour. The requirements' bounds
+// on timing and Es/N0 error and on the bit error rate are checked on these
+// bursts alone, and every group must have been compared with the model. The
+// rate bound holds at 1 dB above the ideal receiver's 1e-2 point, so +LEVEL
+// sets it.
 class oc_demod_test_timing_edge extends oc_demod_target_test;
 
   real         level_db   = 15.0;
@@ -66,6 +68,14 @@ class oc_demod_test_timing_edge extends oc_demod_target_test;
     if (esn0 > 0.5 || esn0 < -0.5)
       tb_error("timing_edge", $sformatf("Es/N0 mean error %0.2f dB", esn0));
     if (ber > 0.01) tb_error("timing_edge", $sformatf("bit error rate %0.5f", ber));
+
+    // Bit for bit against the model
+    if (env.scoreboard.groups_matched != env.measure.groups || env.scoreboard.groups_relaxed != 0 ||
+        env.scoreboard.llr_checked == 0)
+      tb_error("timing_edge", $sformatf("%0d of %0d groups compared (%0d relaxed), %0d LLR beats",
+                                        env.scoreboard.groups_matched, env.measure.groups,
+                                        env.scoreboard.groups_relaxed,
+                                        env.scoreboard.llr_checked));
   endfunction
 
 endclass

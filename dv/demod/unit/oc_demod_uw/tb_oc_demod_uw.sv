@@ -89,6 +89,7 @@ module tb_oc_demod_uw;
   int unsigned errors = 0;
   int unsigned compared = 0;
   int unsigned detections = 0;
+  int unsigned edge_fractions = 0;
   int unsigned searched_regions = 0;
   int unsigned dones = 0;
   int unsigned cycle = 0;
@@ -105,6 +106,7 @@ module tb_oc_demod_uw;
 
   phase_t      phase;
   int unsigned next_carrier = 0;
+  bit          edge_band = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -139,6 +141,10 @@ module tb_oc_demod_uw;
     int    seed;
     seed      = $urandom;
     position  = $urandom_range(4 * item.window * 100, 0) / 100.0;
+    if (edge_band) begin
+      position = $urandom_range(50, 0) / 100.0;
+      if ($urandom_range(1, 0)) position = 4 * item.window - position;
+    end
     amplitude = $urandom_range(1400, 150);
     freq      = ($urandom_range(2000, 0) - 1000.0) / 100000.0;
     phase0    = $urandom_range(6283, 0) / 1000.0;
@@ -400,6 +406,9 @@ module tb_oc_demod_uw;
     if (!item.skip) begin
       searched_regions++;
       if (item.expected.detected) detections++;
+      if ((item.best == 0 || item.best == 4 * item.window) && item.window > 0 &&
+          item.expected.timing != TimingW'(16 * (item.best - 2 * item.window)))
+        edge_fractions++;
       if (got !== item.expected) begin
         fail($sformatf(
              "carrier %0d W %0d best %0d: got det %0b metric %0d timing %0d freq %0d phase %0d t0 %0d gain %0d shift %0d; expected det %0b metric %0d timing %0d freq %0d phase %0d t0 %0d gain %0d shift %0d",
@@ -554,6 +563,11 @@ module tb_oc_demod_uw;
       run_phase($sformatf("signal W=%0d", window), knobs(12, window, ShapeSignal));
     end
 
+    // Within a quarter symbol of either end of the search
+    edge_band = 1'b1;
+    run_phase("edge", knobs(120, -1, ShapeSignal));
+    edge_band = 1'b0;
+
     // Few carriers, so regions wait behind entries that are not yet taken
     throughput          = knobs(60, -1, ShapeSignal);
     throughput.carriers = 3;
@@ -604,8 +618,9 @@ module tb_oc_demod_uw;
     run_phase("after reset", knobs(60, -1, ShapeSignal));
 
     if (errors == 0 && compared == 0) fail("no entry compared");
-    $display("%0d entries compared, %0d searched, %0d detected, %0d dones", compared,
-             searched_regions, detections, dones);
+    if (edge_fractions == 0) fail("no edge candidate with a timing fraction compared");
+    $display("%0d entries compared, %0d searched, %0d detected, %0d dones, %0d edge fractions",
+             compared, searched_regions, detections, dones, edge_fractions);
     if (errors == 0) begin
       $display("tb_oc_demod_uw: PASS");
     end else begin

@@ -257,13 +257,14 @@ class oc_demod_scoreboard;
   // Comparison of one group
   // ---------------------------------------------------------------------------
   function void compare(oc_demod_ref_group expected, oc_demod_seen_group seen);
-    string       name;
-    bit   [ 2:0] trailer_status, header_status;
-    bit          relaxed;
-    bit   [63:0] unsearched;
-    bit   [63:0] header_masked, expected_masked;
-    int unsigned written, dropped, count, previous;
-    int          esn0;
+    string              name;
+    bit          [ 2:0] trailer_status, header_status;
+    bit                 relaxed;
+    bit          [63:0] unsearched;
+    bit          [63:0] header_masked, expected_masked;
+    int unsigned        written, dropped, count, previous;
+    int                 esn0;
+    bit signed   [11:0] seen_esn0;
     name           = expected.name();
     trailer_status = seen.trailer[61:59];
     header_status  = seen.header[61:59];
@@ -333,10 +334,11 @@ class oc_demod_scoreboard;
       mismatch($sformatf("%s: dropped %0d + written %0d LLR beats, expected %0d", name, dropped,
                          written, count));
     esn0 = (trailer_status == oc_demod_pkg::StatusOk) ? expected.esn0 : 0;
+    seen_esn0 = seen.trailer[58:47];
     if (seen.trailer != oc_demod_pkg::pack_trailer(trailer_status, esn0[11:0], seen.trailer[46:37],
                                                     seen.trailer[36:27]))
       mismatch($sformatf("%s: trailer %h (esn0 %0d), expected esn0 %0d", name, seen.trailer,
-                         $signed(seen.trailer[58:47]), esn0));
+                         seen_esn0, esn0));
 
     // Counts the counters must show
     trailers_seen++;
@@ -347,9 +349,17 @@ class oc_demod_scoreboard;
     if (trailer_status == oc_demod_pkg::StatusOk) owe(expected.report());
   endfunction
 
+  // Fields go through sized locals first, because the simulator can print a
+  // signed part-select of the beat with the bits above it.
   static function string estimate_string(bit [63:0] beat);
-    return $sformatf("estimate metric %0d timing %0d freq %0d phase %0d", $signed(beat[58:47]),
-                     $signed(beat[46:37]), $signed(beat[36:21]), beat[20:5]);
+    bit signed [11:0] metric;
+    bit signed [ 9:0] timing;
+    bit signed [15:0] freq;
+    metric = beat[58:47];
+    timing = beat[46:37];
+    freq   = beat[36:21];
+    return $sformatf("estimate metric %0d timing %0d freq %0d phase %0d", metric, timing, freq,
+                     beat[20:5]);
   endfunction
 
   // ---------------------------------------------------------------------------

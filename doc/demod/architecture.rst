@@ -126,11 +126,14 @@ of the carrier pair, and adds every sample into the 4W + 1 candidates that
 use it. The correlations need only additions because the UW symbols are
 signs. At the end of a region the accumulators are copied into a snapshot, so
 the next region starts at once while a back end computes M(p) serially over
-the candidates, finds the best, tests the threshold, runs the parabolic
+the candidates, finds the best, tests the threshold, runs the timing
 fraction through a short restoring divider, and passes two vectors through
-the CORDIC for frequency, phase and magnitude. The gain mantissa comes from a
-128-entry table and is scaled by the pulse height at the timing fraction. The
-results go into the estimate array, which only the engine writes.
+the CORDIC for frequency, phase and magnitude. The fraction comes from a
+parabola through the best candidate and its two neighbours, or at an edge of
+the search from the ratio of the inner neighbour's metric to the best one,
+through the same divider. The gain mantissa comes from a 128-entry table and
+is scaled by the pulse height at the timing fraction. The results go into the
+estimate array, which only the engine writes.
 
 3.4 Symbol Pipeline and Demapper
 --------------------------------

@@ -1,5 +1,5 @@
 // =============================================================================
-// oc_demod_uw_div.sv : parabolic timing fraction by restoring division
+// oc_demod_uw_div.sv : timing fraction by restoring division
 // =============================================================================
 
 module oc_demod_uw_div
@@ -13,7 +13,8 @@ module oc_demod_uw_div
     input  logic        [MetricW-1:0] in_best,
     input  logic        [MetricW-1:0] in_before,
     input  logic        [MetricW-1:0] in_after,
-    input  logic                      in_edge,
+    input  logic                      in_first,
+    input  logic                      in_last,
     input  logic        [   TagW-1:0] in_tag,
     output logic                      out_valid,
     output logic signed [    MuW-1:0] out_mu,
@@ -21,8 +22,9 @@ module oc_demod_uw_div
 );
 
   // f = floor((64 |N| + Q) / (2 Q)) is at most 32 because |N| <= Q at the
-  // earliest maximum, so six quotient bits are developed, one per two stages.
-  // The table maps every quotient above 28 to 8, which also covers min(32, f).
+  // earliest maximum, and so is f at an edge, where N is the inner metric and
+  // Q the best. Six quotient bits are developed, one per two stages. Both
+  // tables map every quotient above 30 to 8, which also covers min(32, f).
   localparam int unsigned QuotientBits = 6;
   localparam int unsigned CurveW = MetricW + 2;
   localparam int unsigned RemainderW = MetricW + 7;
@@ -31,36 +33,70 @@ module oc_demod_uw_div
   typedef logic [CurveW-1:0] curve_t;
   typedef logic [RemainderW-1:0] remainder_t;
 
-  logic        [ Stages-1:0] valid;
+  // Fraction kinds. A best metric of 0, or W = 0, gives no fraction.
+  typedef enum logic [1:0] {
+    FitParabola,
+    FitEdge,
+    FitNone
+  } fit_e;
+
+  logic   [ Stages-1:0] valid;
 
   // ---------------------------------------------------------------------------
   // Slope and curvature
   // ---------------------------------------------------------------------------
+  // At an edge the missing neighbour reads as 0 and the best metric is not
+  // doubled, so N is the inner metric, signed toward it, and Q the best.
+  logic                 on_edge;
+  logic   [MetricW-1:0] slope_before;
+  logic   [MetricW-1:0] slope_after;
+  logic   [MetricW-1:0] curve_before;
+  logic   [MetricW-1:0] curve_after;
+  curve_t               peak;
+  fit_e                 fit_in;
+
+  assign on_edge      = in_first || in_last;
+  assign slope_before = in_first ? '0 : in_before;
+  assign slope_after  = in_last ? '0 : in_after;
+  assign curve_before = on_edge ? '0 : in_before;
+  assign curve_after  = on_edge ? '0 : in_after;
+  assign peak         = on_edge ? CurveW'(in_best) : {1'b0, in_best, 1'b0};
+
+  always_comb begin
+    if ((in_first && in_last) || (in_best == '0)) begin
+      fit_in = FitNone;
+    end else if (on_edge) begin
+      fit_in = FitEdge;
+    end else begin
+      fit_in = FitParabola;
+    end
+  end
+
   logic signed [ CurveW-1:0] slope;
   curve_t                    rise;
   logic        [MetricW-1:0] after_1;
-  logic                      edge_1;
+  fit_e                      fit_1;
   logic        [   TagW-1:0] tag_1;
 
   always_ff @(posedge clk) begin
-    slope   <= $signed(CurveW'(in_after)) - $signed(CurveW'(in_before));
-    rise    <= {1'b0, in_best, 1'b0} - CurveW'(in_before);
-    after_1 <= in_after;
-    edge_1  <= in_edge;
+    slope   <= $signed(CurveW'(slope_after)) - $signed(CurveW'(slope_before));
+    rise    <= peak - CurveW'(curve_before);
+    after_1 <= curve_after;
+    fit_1   <= fit_in;
     tag_1   <= in_tag;
   end
 
   curve_t            curvature;
   curve_t            slope_magnitude;
   logic              negative_2;
-  logic              edge_2;
+  fit_e              fit_2;
   logic   [TagW-1:0] tag_2;
 
   always_ff @(posedge clk) begin
     curvature       <= rise - CurveW'(after_1);
     slope_magnitude <= slope[CurveW-1] ? curve_t'(-slope) : curve_t'(slope);
     negative_2      <= slope[CurveW-1];
-    edge_2          <= edge_1;
+    fit_2           <= fit_1;
     tag_2           <= tag_1;
   end
 
@@ -71,7 +107,7 @@ module oc_demod_uw_div
   remainder_t                    divisor  [QuotientBits+1];
   logic       [QuotientBits-1:0] quotient [QuotientBits+1];
   logic                          negative [QuotientBits+1];
-  logic                          edge_run [QuotientBits+1];
+  fit_e                          fit_run  [QuotientBits+1];
   logic       [        TagW-1:0] tag_run  [QuotientBits+1];
 
   always_ff @(posedge clk) begin
@@ -79,7 +115,7 @@ module oc_demod_uw_div
     divisor[0]   <= remainder_t'({curvature, 1'b0});
     quotient[0]  <= '0;
     negative[0]  <= negative_2;
-    edge_run[0]  <= edge_2;
+    fit_run[0]   <= fit_2;
     tag_run[0]   <= tag_2;
   end
 
@@ -98,7 +134,7 @@ module oc_demod_uw_div
     logic       [          LowW:0] low;
     logic       [QuotientBits-1:0] held_quotient;
     logic                          held_negative;
-    logic                          held_edge;
+    fit_e                          held_fit;
     logic       [        TagW-1:0] held_tag;
     logic       [         HighW:0] high;
 
@@ -111,7 +147,7 @@ module oc_demod_uw_div
       held_divisor   <= divisor[step];
       held_quotient  <= quotient[step];
       held_negative  <= negative[step];
-      held_edge      <= edge_run[step];
+      held_fit       <= fit_run[step];
       held_tag       <= tag_run[step];
     end
 
@@ -128,7 +164,7 @@ module oc_demod_uw_div
       end
       divisor[step+1]  <= held_divisor;
       negative[step+1] <= held_negative;
-      edge_run[step+1] <= held_edge;
+      fit_run[step+1]  <= held_fit;
       tag_run[step+1]  <= held_tag;
     end
   end
@@ -152,17 +188,48 @@ module oc_demod_uw_div
     return value;
   endfunction
 
-  logic signed [MuW-1:0] magnitude;
+  // Offset toward the inner neighbour at an edge
+  function automatic logic signed [MuW-1:0] edge_table(input logic [QuotientBits-1:0] fraction);
+    logic signed [MuW-1:0] value;
+    case (fraction)
+      6'd0, 6'd1, 6'd2, 6'd3: value = -5'sd8;
+      6'd4:                   value = -5'sd7;
+      6'd5:                   value = -5'sd6;
+      6'd6:                   value = -5'sd5;
+      6'd7:                   value = -5'sd4;
+      6'd8, 6'd9:             value = -5'sd3;
+      6'd10:                  value = -5'sd2;
+      6'd11:                  value = -5'sd1;
+      6'd12, 6'd13:           value = 5'sd0;
+      6'd14, 6'd15:           value = 5'sd1;
+      6'd16, 6'd17:           value = 5'sd2;
+      6'd18, 6'd19:           value = 5'sd3;
+      6'd20, 6'd21:           value = 5'sd4;
+      6'd22, 6'd23, 6'd24:    value = 5'sd5;
+      6'd25, 6'd26, 6'd27:    value = 5'sd6;
+      6'd28, 6'd29, 6'd30:    value = 5'sd7;
+      default:                value = 5'sd8;
+    endcase
+    return value;
+  endfunction
 
-  assign magnitude = $signed(MuW'(mu_table(quotient[QuotientBits])));
+  logic signed [MuW-1:0] offset;
+
+  always_comb begin
+    if (fit_run[QuotientBits] == FitEdge) begin
+      offset = edge_table(quotient[QuotientBits]);
+    end else begin
+      offset = $signed(MuW'(mu_table(quotient[QuotientBits])));
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (edge_run[QuotientBits]) begin
+    if (fit_run[QuotientBits] == FitNone) begin
       out_mu <= '0;
     end else if (negative[QuotientBits]) begin
-      out_mu <= -magnitude;
+      out_mu <= -offset;
     end else begin
-      out_mu <= magnitude;
+      out_mu <= offset;
     end
     out_tag <= tag_run[QuotientBits];
   end

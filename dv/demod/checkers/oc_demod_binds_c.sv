@@ -39,5 +39,8 @@ bind oc_demod_uw oc_demod_uw_checker u_uw_checker (
     .pulse_read    (u_back.mantissa_valid),
     .metric_write  (u_back.log_out_valid && u_back.log_tag),
     .hold_take     (u_back.hold_take),
-    .hold_use      (u_back.mu_valid)
+    .hold_use      (u_back.mu_valid),
+    .mu            (u_back.mu),
+    .mu_position   (u_back.mu_position),
+    .mu_window     (u_back.mu_window)
 );

@@ -4,49 +4,54 @@
 
 module oc_demod_uw_checker
   import oc_demod_pkg::*;
+  import oc_demod_uw_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
+    input logic                         clk,
+    input logic                         rst_n,
     // Regions
-    input logic                   region_valid,
-    input logic                   region_ready,
-    input logic   [ CarrierW-1:0] region_carrier,
-    input logic   [   CountW-1:0] region_base,
-    input logic   [  WindowW-1:0] region_window,
-    input logic                   region_skip,
-    input burst_t                 region_burst,
-    input logic                   done,
-    input logic   [ CarrierW-1:0] done_carrier,
-    input logic                   done_detected,
+    input logic                         region_valid,
+    input logic                         region_ready,
+    input logic        [  CarrierW-1:0] region_carrier,
+    input logic        [    CountW-1:0] region_base,
+    input logic        [   WindowW-1:0] region_window,
+    input logic                         region_skip,
+    input burst_t                       region_burst,
+    input logic                         done,
+    input logic        [  CarrierW-1:0] done_carrier,
+    input logic                         done_detected,
     // Ring reads
-    input logic                   ring_valid,
-    input logic                   ring_ready,
-    input logic   [ CarrierW-1:0] ring_carrier,
-    input logic   [RingAddrW-1:0] ring_addr,
-    input logic                   ring_rsp_valid,
-    input logic   [          1:0] tag_valid,
+    input logic                         ring_valid,
+    input logic                         ring_ready,
+    input logic        [  CarrierW-1:0] ring_carrier,
+    input logic        [ RingAddrW-1:0] ring_addr,
+    input logic                         ring_rsp_valid,
+    input logic        [           1:0] tag_valid,
     // Estimate array
-    input logic   [ Carriers-1:0] entry_ready,
-    input logic                   write,
-    input logic   [ CarrierW-1:0] write_carrier,
-    input logic                   take,
-    input logic   [ CarrierW-1:0] take_carrier,
+    input logic        [  Carriers-1:0] entry_ready,
+    input logic                         write,
+    input logic        [  CarrierW-1:0] write_carrier,
+    input logic                         take,
+    input logic        [  CarrierW-1:0] take_carrier,
     // Pipeline spacing
-    input logic                   load,
-    input logic                   emitting,
-    input logic                   result_valid,
-    input logic                   side_push,
-    input logic                   side_ready,
-    input logic                   side_pop,
-    input logic                   side_valid,
-    input logic                   early_push,
-    input logic                   early_ready,
-    input logic                   early_valid,
-    input logic                   pulse_read,
+    input logic                         load,
+    input logic                         emitting,
+    input logic                         result_valid,
+    input logic                         side_push,
+    input logic                         side_ready,
+    input logic                         side_pop,
+    input logic                         side_valid,
+    input logic                         early_push,
+    input logic                         early_ready,
+    input logic                         early_valid,
+    input logic                         pulse_read,
     // Detection and metric held for the timing fraction
-    input logic                   metric_write,
-    input logic                   hold_take,
-    input logic                   hold_use
+    input logic                         metric_write,
+    input logic                         hold_take,
+    input logic                         hold_use,
+    // Timing fraction
+    input logic signed [       MuW-1:0] mu,
+    input logic        [CandidateW-1:0] mu_position,
+    input logic        [   WindowW-1:0] mu_window
 );
 
   localparam int unsigned ResultHold = 8;
@@ -242,5 +247,25 @@ module oc_demod_uw_checker
   a_hold_ready :
   assert property (@(posedge clk) disable iff (!rst_n) hold_use |-> held && !hold_take)
   else $error("timing fraction with no held detection and metric");
+
+  // ---------------------------------------------------------------------------
+  // Timing fraction
+  // ---------------------------------------------------------------------------
+  a_mu_range :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_use |-> mu >= -8 && mu <= 8)
+  else $error("timing fraction %0d beyond half a sample", mu);
+
+  a_mu_single :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_use && mu_window == '0 |-> mu == '0)
+  else $error("timing fraction %0d with a single candidate", mu);
+
+  // A burst just inside either edge of the search moves off the edge candidate
+  c_mu_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hold_use && mu_window != '0 && mu_position == '0 && mu > 0);
+
+  c_mu_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hold_use && mu_window != '0 && mu_position == CandidateW'(4 * mu_window) && mu < 0);
 
 endmodule

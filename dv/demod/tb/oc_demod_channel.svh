@@ -75,6 +75,11 @@ class oc_demod_channel;
   // MODCOD entries as the bursts use them
   logic [26:0]          modcods    [Modcods];
 
+  // Timing offsets drawn this far inside either window edge, in symbols,
+  // when edge_far is above 0; uniform over the window otherwise
+  real                  edge_near  = 0.0;
+  real                  edge_far   = 0.0;
+
   longint unsigned      samples;
   longint unsigned      clipped;
   real                  peak;
@@ -241,6 +246,10 @@ class oc_demod_channel;
     burst.window   = window;
     burst.esn0_db  = esn0_db;
     burst.timing   = uniform_range(-real'(window), real'(window));
+    if (edge_far > 0.0) begin
+      burst.timing = real'(window) - uniform_range(edge_near, edge_far);
+      if ($urandom_range(0, 1) == 0) burst.timing = -burst.timing;
+    end
     burst.freq     = uniform_range(-0.01, 0.01);
     burst.phase    = uniform_range(0.0, 2.0 * Pi);
     return burst;

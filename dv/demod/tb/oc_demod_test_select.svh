@@ -177,6 +177,14 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_epoch_unserved t = new(env);
       test = t;
     end
+    "timing_edge": begin
+      oc_demod_test_timing_edge t = new(env);
+      test = t;
+    end
+    "cut_busy": begin
+      oc_demod_test_cut_busy t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -1,0 +1,125 @@
+// =============================================================================
+// oc_demod_tests_review2.svh : directed tests of the design review findings
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Timing offsets close to the window edges
+// -----------------------------------------------------------------------------
+// Every burst sits edge_near to edge_far symbols inside one window edge, a
+// legal offset. Up to a quarter symbol inside, the edge candidate wins and
+// its fraction is 0. The requirements' bounds on timing and Es/N0 error and
+// on the bit error rate are checked on these bursts alone. The rate bound
+// holds at 1 dB above the ideal receiver's 1e-2 point, so +LEVEL sets it.
+class oc_demod_test_timing_edge extends oc_demod_target_test;
+
+  real         level_db   = 15.0;
+  int unsigned modulation = 0;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    real near_value;
+    real far_value;
+    void'($value$plusargs("LEVEL=%f", level_db));
+    void'($value$plusargs("MODULATION=%d", modulation));
+    carriers = 6;
+    class0_plan(16, level_db);
+    env.plan.esn0_db      = '{level_db};
+    env.plan.modcods      = '{modulation};
+    env.channel.edge_near = 0.05;
+    env.channel.edge_far  = 0.20;
+    if ($value$plusargs("EDGE_NEAR=%f", near_value)) env.channel.edge_near = near_value;
+    if ($value$plusargs("EDGE_FAR=%f", far_value)) env.channel.edge_far = far_value;
+    superframes   = 2;
+    tb_max_cycles = 4_000_000;
+  endfunction
+
+  // A small LLR shift leaves almost no LLR at 0
+  virtual task configure();
+    env.set_modcods(4, 4, 4);
+  endtask
+
+  virtual function void check();
+    string name;
+    string key;
+    real   timing;
+    real   esn0;
+    real   ber;
+    name   = oc_demod_measure::esn0_name(level_db);
+    key    = {oc_demod_measure::modulation_name(modulation), "_", name};
+    ber    = env.measure.ber(key);
+    timing = env.measure.rms({"timing_", name});
+    esn0   = env.measure.mean({"esn0_", name});
+    tb_figure("timing_edge_band", $sformatf("%0.2f to %0.2f symbol inside the edges",
+                                            env.channel.edge_near, env.channel.edge_far));
+    tb_figure("timing_edge_rms_symbol", $sformatf("%0.4f (%0d bursts)", timing,
+                                                  env.measure.samples({"timing_", name})));
+    tb_figure("timing_edge_esn0_mean_error_dB", $sformatf("%0.2f (%0d bursts)", esn0,
+                                                          env.measure.samples({"esn0_", name})));
+    tb_figure("timing_edge_ber", $sformatf("%0.5f, %s at %0.2f dB", ber, key, level_db));
+    if (env.measure.detected < 100)
+      tb_error("timing_edge", $sformatf("%0d bursts detected, want 100 or more",
+                                        env.measure.detected));
+    if (timing > 0.05) tb_error("timing_edge", $sformatf("timing RMS %0.4f symbol", timing));
+    if (esn0 > 0.5 || esn0 < -0.5)
+      tb_error("timing_edge", $sformatf("Es/N0 mean error %0.2f dB", esn0));
+    if (ber > 0.01) tb_error("timing_edge", $sformatf("bit error rate %0.5f", ber));
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
+// Window start on a cut while the old window's region is searched
+// -----------------------------------------------------------------------------
+// The beat after the UW region's last beat of slot 0 carries the index of
+// the window start of slot 1, so it cuts the open window by a skip one class
+// period after that region was queued. The skipped indices then pass one a
+// cycle, so the carrier keeps its class rate of beats but not of indices.
+// The slot 1 window must start on the cut beat.
+class oc_demod_test_cut_busy extends oc_demod_test;
+
+  localparam int unsigned Carrier = 1;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    env.plan.class_of[Carrier] = 0;
+    env.plan.class_of[40]      = 1;
+    env.plan.span_slots        = 4;
+    env.channel.set_level(Carrier, 15.0);
+    env.channel.set_level(40, 15.0);
+    superframes = 2;
+  endfunction
+
+  virtual task body();
+    int unsigned last;
+    int unsigned cut_symbol;
+    last       = 79 + env.plan.window;
+    cut_symbol = 1024 + 16 - env.plan.window;
+    env.samples.add_fault(Carrier, first_sf, last + 1, FaultIndex, cut_symbol);
+    for (int unsigned symbol = last + 2; symbol <= cut_symbol; symbol++)
+      env.samples.add_fault(Carrier, first_sf, symbol, FaultSkip);
+    env.samples.rush(Carrier, first_sf, last + 2, cut_symbol);
+    super.body();
+  endtask
+
+  virtual function void check();
+    oc_demod_outcome_t outcome;
+    if (!env.measure.find_outcome(Carrier, first_sf, 1, outcome)) begin
+      tb_error("cut_busy", "no group for slot 1");
+      return;
+    end
+    tb_figure("cut_busy_slot_1", $sformatf("header %s, trailer %s, %0d LLR beats",
+                                           status_name(outcome.header_status),
+                                           status_name(outcome.status), outcome.written));
+    if (outcome.header_status != StatusOk || outcome.status != StatusOk)
+      tb_error("cut_busy", $sformatf("slot 1: header %s, trailer %s, want OK from the cut's window",
+                                     status_name(outcome.header_status),
+                                     status_name(outcome.status)));
+  endfunction
+
+endclass

@@ -55,3 +55,84 @@ both header beats and the trailer of every burst bit for bit with the
 reference model. The worst-mix tests also measure the occupancy of every ring
 on the internal window and region buses, and fail when it exceeds the bound
 of the datasheet.
+
+2 Review of the Later Changes
+=============================
+
+After the algorithm had been measured on the channel model, the datasheet
+and the RTL were changed and checked by tests in these parts: the timing
+fraction mapped through the table MU, the gain scaled by the pulse height
+PULSE, the Es/N0 estimate from the pilot block sums, the reset value of KI,
+and the window start on a beat that cuts the open window, with the second
+region that such a cut queues. These changes were reviewed afterwards
+against sections 4.1, 5.3, 5.4, 7.2, 7.3, 7.4 and 7.6 of the datasheet. The
+review read the UW engine's back end and timing divider, the pilot loop and
+Es/N0 stages of the symbol pipeline with its gain step, the
+power-to-decibel converter, the window start and cut of the ingest, the
+region queue, and the matching parts of the reference model. It did not
+read the correlator, the candidate scan, the carrier choice and
+interpolator of the symbol pipeline, the demapper, the output, the plan and
+list units or the proofs, and it ran no synthesis, so stage lengths were
+judged from the RTL alone.
+
+Several checks found no fault. MU and PULSE were recomputed from the
+raised-cosine pulse of roll-off 0.2 and agree with the datasheet, the RTL
+and the model. The divider's quotient cannot exceed 32, because the
+earliest maximum gives a slope of at most the curvature. The widths of the
+gain product, the pilot sums S and Q2, their differences and the
+power-to-decibel input hold for every pilot at full scale, and each stage
+of the changed paths holds at most one multiply or one wide add. The new
+findings are listed below, numbered on from the plan review, with section
+numbers of the datasheet.
+
+==== ====================================================== ======== ====================================================== ==============================
+ID   Failing case                                           Severity Fix                                                    Covered by
+==== ====================================================== ======== ====================================================== ==============================
+D14  A burst up to a quarter symbol inside either window    High     Open. Compute one more candidate beyond each edge as a timing_edge seeds 401 and 404
+     edge, a legal offset, takes the edge candidate (p^ = 0          neighbour for the fraction only, or limit the offset   (known issues), 402 and 405 as
+     or 4W). Its fraction is 0, so its symbols are taken up          to W less a quarter symbol                             controls
+     to a quarter symbol off the pulse peak
+D15  A skip that lands on the next window start while the   Medium   Open. State in 6.1 that a skipped index takes its      cut_busy (known issue)
+     old window's region is searched: the start is refused,          symbol period, or hold the cut's start until the old
+     and the record leaves as GAP at the bank close instead          region has been searched
+     of being searched
+D16  A cut queues two regions of one carrier while a region Medium   Open. Prove the bound with two pushes per carrier, one gap_start runs the case, the
+     of another carrier waits. The proven wait bound and             region time longer                                     bound is not checked
+     its simulation check leave this out
+D17  LOOP_GAIN is stated stable for KI of 8 and more. By    Low      Open. Give the stable pairs of KP and KI in 4.1 and    None, worked from the rules of
+     the rules of 7.4 the loop is stable from KI = 5 (KP of          7.4                                                    7.4
+     1 or more), and the register takes KI of 0 to 4, where
+     it is unstable
+D18  MU is said to come from the noise-free metric. The     Low      Open. Say that MU comes from the squared pulse alone   The scoreboard, on the timing
+     squared pulse alone gives the table, the metric of the                                                                 field of every burst
+     reset UW with its own interference differs at f = 4,
+     10 and 22
+D19  The 16-bit saturation of the pilot sum A cannot act,   Low      Open. State the bound in 7.4 and drop the saturation   None, the branch is
+     because z conj(p) has components of at most 4,094, so                                                                  unreachable
+     A stays within 32,752. The RTL carries a compare and a
+     multiplexer that never switch
+==== ====================================================== ======== ====================================================== ==============================
+
+The edge bursts of D14 were sent on six class-0 carriers at W = 8, 192
+bursts per run, and the RTL matched the reference model bit for bit on
+every one. Their figures, measured by ``make test-demod`` on the timing_edge
+lines of the test list, are given below. Uniform offsets put a share of
+1 / (4W) of the bursts into the edge bands, 3 % at W = 8, so by these
+figures the edge bursts account for about -0.15 dB of the -0.42 dB mean
+Es/N0 error measured at 15 dB.
+
+==================== ================ ============ ================ ==============
+Band inside the edge Burst            Timing RMS   Es/N0 mean error Bit error rate
+==================== ================ ============ ================ ==============
+0.05 to 0.20 symbol  QPSK, 15 dB      0.136 symbol -4.93 dB         0.00028
+0.30 to 0.45 symbol  QPSK, 15 dB      0.022 symbol -0.24 dB         0
+0.05 to 0.20 symbol  16APSK, 15.25 dB 0.131 symbol -4.81 dB         0.0449
+0.30 to 0.45 symbol  16APSK, 15.25 dB 0.022 symbol -0.21 dB         0.0079
+==================== ================ ============ ================ ==============
+
+In the test of D15 the beat after the last UW-region beat of slot 0 carries
+the index of the window start of slot 1. The slot 1 record comes out as GAP
+without LLR beats where the model expects a searched burst, and the
+scoreboard then loses step on that carrier. The loop of D17 was taken one
+pilot block at a time: with Kp = 2^-KP and g = 64 / 2^KI its error follows
+z^2 - (2 - Kp - g) z + (1 - Kp), which is stable while g is below 4 - 2 Kp.

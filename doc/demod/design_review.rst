@@ -88,10 +88,10 @@ numbers of the datasheet.
 ==== ====================================================== ======== ====================================================== ==============================
 ID   Failing case                                           Severity Fix                                                    Covered by
 ==== ====================================================== ======== ====================================================== ==============================
-D14  A burst up to a quarter symbol inside either window    High     Open. Compute one more candidate beyond each edge as a timing_edge seeds 401 and 404
-     edge, a legal offset, takes the edge candidate (p^ = 0          neighbour for the fraction only, or limit the offset   (known issues), 402 and 405 as
-     or 4W). Its fraction is 0, so its symbols are taken up          to W less a quarter symbol                             controls
-     to a quarter symbol off the pulse peak
+D14  A burst up to a quarter symbol inside either window    High     Fixed. At an edge the fraction is taken from the inner timing_edge seeds 401 and 404,
+     edge, a legal offset, takes the edge candidate (p^ = 0          neighbour's ratio to the best candidate through the    402 and 405 as controls, and
+     or 4W). Its fraction is 0, so its symbols are taken up          table EDGE (7.2)                                       the edge phase of the UW unit
+     to a quarter symbol off the pulse peak                                                                                 test
 D15  A skip that lands on the next window start while the   Medium   Open. State in 6.1 that a skipped index takes its      cut_busy (known issue)
      old window's region is searched: the start is refused,          symbol period, or hold the cut's start until the old
      and the record leaves as GAP at the bank close instead          region has been searched
@@ -99,12 +99,12 @@ D15  A skip that lands on the next window start while the   Medium   Open. State
 D16  A cut queues two regions of one carrier while a region Medium   Open. Prove the bound with two pushes per carrier, one gap_start runs the case, the
      of another carrier waits. The proven wait bound and             region time longer                                     bound is not checked
      its simulation check leave this out
-D17  LOOP_GAIN is stated stable for KI of 8 and more. By    Low      Open. Give the stable pairs of KP and KI in 4.1 and    None, worked from the rules of
-     the rules of 7.4 the loop is stable from KI = 5 (KP of          7.4                                                    7.4
-     1 or more), and the register takes KI of 0 to 4, where
+D17  LOOP_GAIN is stated stable for KI of 8 and more. By    Low      Partly fixed. 7.4 states that the loop is stable for   None, worked from the rules of
+     the rules of 7.4 the loop is stable from KI = 5 (KP of          KI of 5 and more at KP = 1. The register still takes   7.4
+     1 or more), and the register takes KI of 0 to 4, where          KI of 0 to 4
      it is unstable
-D18  MU is said to come from the noise-free metric. The     Low      Open. Say that MU comes from the squared pulse alone   The scoreboard, on the timing
-     squared pulse alone gives the table, the metric of the                                                                 field of every burst
+D18  MU is said to come from the noise-free metric. The     Low      Fixed. 7.2 says that MU and EDGE come from the squared The scoreboard, on the timing
+     squared pulse alone gives the table, the metric of the          pulse                                                  field of every burst
      reset UW with its own interference differs at f = 4,
      10 and 22
 D19  The 16-bit saturation of the pilot sum A cannot act,   Low      Open. State the bound in 7.4 and drop the saturation   None, the branch is
@@ -116,19 +116,20 @@ D19  The 16-bit saturation of the pilot sum A cannot act,   Low      Open. State
 The edge bursts of D14 were sent on six class-0 carriers at W = 8, 192
 bursts per run, and the RTL matched the reference model bit for bit on
 every one. Their figures, measured by ``make test-demod`` on the timing_edge
-lines of the test list, are given below. Uniform offsets put a share of
-1 / (4W) of the bursts into the edge bands, 3 % at W = 8, so by these
-figures the edge bursts account for about -0.15 dB of the -0.42 dB mean
-Es/N0 error measured at 15 dB.
+lines of the test list before and after the fix, are given below. Uniform
+offsets put a share of 1 / (4W) of the bursts into the edge bands, 3 % at
+W = 8.
 
-==================== ================ ============ ================ ==============
-Band inside the edge Burst            Timing RMS   Es/N0 mean error Bit error rate
-==================== ================ ============ ================ ==============
-0.05 to 0.20 symbol  QPSK, 15 dB      0.136 symbol -4.93 dB         0.00028
-0.30 to 0.45 symbol  QPSK, 15 dB      0.022 symbol -0.24 dB         0
-0.05 to 0.20 symbol  16APSK, 15.25 dB 0.131 symbol -4.81 dB         0.0449
-0.30 to 0.45 symbol  16APSK, 15.25 dB 0.022 symbol -0.21 dB         0.0079
-==================== ================ ============ ================ ==============
+==================== ================ ============ ================ ============== ============
+Band inside the edge Burst            Timing RMS   Es/N0 mean error Bit error rate RTL
+==================== ================ ============ ================ ============== ============
+0.05 to 0.20 symbol  QPSK, 15 dB      0.136 symbol -4.93 dB         0.00028        before fix
+0.05 to 0.20 symbol  QPSK, 15 dB      0.027 symbol -0.31 dB         0              after fix
+0.30 to 0.45 symbol  QPSK, 15 dB      0.022 symbol -0.24 dB         0              after fix
+0.05 to 0.20 symbol  16APSK, 15.25 dB 0.131 symbol -4.81 dB         0.0449         before fix
+0.05 to 0.20 symbol  16APSK, 15.25 dB 0.026 symbol -0.31 dB         0.0085         after fix
+0.30 to 0.45 symbol  16APSK, 15.25 dB 0.022 symbol -0.21 dB         0.0079         after fix
+==================== ================ ============ ================ ============== ============
 
 In the test of D15 the beat after the last UW-region beat of slot 0 carries
 the index of the window start of slot 1. The slot 1 record comes out as GAP

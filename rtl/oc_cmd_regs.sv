@@ -64,9 +64,6 @@ module oc_cmd_regs
   // ---------------------------------------------------------------------------
   // Register fields
   // ---------------------------------------------------------------------------
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlverr = 2'b10;
-
   localparam int unsigned LeadMax = 64;
   localparam int unsigned CounterIndexW = 5;
   localparam int unsigned CounterPageLsb = CounterIndexW + 2;
@@ -291,7 +288,6 @@ module oc_cmd_regs
   // ---------------------------------------------------------------------------
   // Read channel
   // ---------------------------------------------------------------------------
-  logic                                           ar_full;
   logic        [        AxiAddrW-1:0]             ar_addr;
   logic                                           read_fire;
   logic        [        AxiDataW-1:0]             read_data;
@@ -313,8 +309,26 @@ module oc_cmd_regs
     end
   end
 
-  assign s_axil_arready = rst_n & ~ar_full & ~s_axil_rvalid;
-  assign read_fire = ar_full & ~s_axil_rvalid;
+  oc_axil_read #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW)
+  ) u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .read_addr     (ar_addr),
+      .read_fire     (read_fire),
+      .read_data     (read_data),
+      .read_error    (read_error)
+  );
+
+  // A read of RESP pops the queue in the cycle its data is captured.
   assign resp_pop_ready = read_fire && (ar_addr == RegResp);
 
   assign counter_index = ar_addr[CounterIndexW+1:2];
@@ -382,30 +396,6 @@ module oc_cmd_regs
         end
       end
     endcase
-  end
-
-  // A read of RESP pops the queue in the cycle its data is captured.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_full       <= 1'b0;
-      ar_addr       <= '0;
-      s_axil_rvalid <= 1'b0;
-      s_axil_rdata  <= '0;
-      s_axil_rresp  <= RespOkay;
-    end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_full <= 1'b1;
-        ar_addr <= s_axil_araddr;
-      end
-      if (read_fire) begin
-        ar_full       <= 1'b0;
-        s_axil_rvalid <= 1'b1;
-        s_axil_rdata  <= read_data;
-        s_axil_rresp  <= read_error ? RespSlverr : RespOkay;
-      end else if (s_axil_rready) begin
-        s_axil_rvalid <= 1'b0;
-      end
-    end
   end
 
 endmodule

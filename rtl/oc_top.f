@@ -16,6 +16,7 @@ rtl/oc_ram_1rw_tiled.sv
 rtl/oc_ram_1r1w.sv
 rtl/oc_ram_1r1w_tiled.sv
 rtl/oc_axil_write.sv
+rtl/oc_axil_read.sv
 rtl/oc_cmd_counters.sv
 rtl/oc_cmd_exec.sv
 rtl/oc_cmd_regs.sv

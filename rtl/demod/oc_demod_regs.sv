@@ -63,8 +63,6 @@ module oc_demod_regs
   // ---------------------------------------------------------------------------
   // Addresses
   // ---------------------------------------------------------------------------
-  localparam logic [1:0] RespOkay = 2'b00;
-
   localparam logic [AxiAddrW-1:0] RegId = 12'h000;
   localparam logic [AxiAddrW-1:0] RegStatus = 12'h004;
   localparam logic [AxiAddrW-1:0] RegIrqStatus = 12'h008;
@@ -362,9 +360,7 @@ module oc_demod_regs
   // ---------------------------------------------------------------------------
   // Read channel
   // ---------------------------------------------------------------------------
-  logic                     ar_full;
   logic [     AxiAddrW-1:0] ar_addr;
-  logic                     read_fire;
   logic [     AxiDataW-1:0] read_data;
   logic [CounterIndexW-1:0] counter_index;
   logic                     counter_hit;
@@ -376,13 +372,32 @@ module oc_demod_regs
     return (index < CounterIndexW'(Counters)) ? index : '0;
   endfunction
 
-  assign s_axil_arready = rst_n & ~ar_full & ~s_axil_rvalid;
-  assign read_fire      = ar_full & ~s_axil_rvalid;
+  // Every read answers OKAY, and no logic waits on the read itself.
+  /* verilator lint_off PINCONNECTEMPTY */
+  oc_axil_read #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW)
+  ) u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .read_addr     (ar_addr),
+      .read_fire     (),
+      .read_data     (read_data),
+      .read_error    (1'b0)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign counter_index  = ar_addr[CounterIndexW+1:2];
-  assign counter_hit    = (ar_addr[AxiAddrW-1:7] == CounterPage) && (ar_addr[1:0] == 2'b00)
-                       && (counter_index < CounterIndexW'(Counters));
-  assign modcod_hit     = (ar_addr[AxiAddrW-1:7] == ModcodPage) && (ar_addr[1:0] == 2'b00);
+  assign counter_index = ar_addr[CounterIndexW+1:2];
+  assign counter_hit   = (ar_addr[AxiAddrW-1:7] == CounterPage) && (ar_addr[1:0] == 2'b00)
+                      && (counter_index < CounterIndexW'(Counters));
+  assign modcod_hit    = (ar_addr[AxiAddrW-1:7] == ModcodPage) && (ar_addr[1:0] == 2'b00);
 
   always_comb begin
     read_data = '0;
@@ -409,29 +424,6 @@ module oc_demod_regs
         end
       end
     endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_full       <= 1'b0;
-      ar_addr       <= '0;
-      s_axil_rvalid <= 1'b0;
-      s_axil_rdata  <= '0;
-      s_axil_rresp  <= RespOkay;
-    end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_full <= 1'b1;
-        ar_addr <= s_axil_araddr;
-      end
-      if (read_fire) begin
-        ar_full       <= 1'b0;
-        s_axil_rvalid <= 1'b1;
-        s_axil_rdata  <= read_data;
-        s_axil_rresp  <= RespOkay;
-      end else if (s_axil_rready) begin
-        s_axil_rvalid <= 1'b0;
-      end
-    end
   end
 
 endmodule

@@ -30,6 +30,7 @@ rtl/oc_ram_1rw_tiled.sv
 rtl/oc_ram_1r1w.sv
 rtl/oc_ram_1r1w_tiled.sv
 rtl/oc_axil_write.sv
+rtl/oc_axil_read.sv
 
 # Math
 rtl/demod/oc_demod_cordic.sv

@@ -9,6 +9,7 @@ rtl/oc_recip_div.sv
 rtl/oc_cmd_tables.sv
 rtl/oc_cmd_counters.sv
 rtl/oc_axil_write.sv
+rtl/oc_axil_read.sv
 rtl/oc_cmd_regs.sv
 rtl/oc_cmd_exec.sv
 rtl/oc_cmd.sv

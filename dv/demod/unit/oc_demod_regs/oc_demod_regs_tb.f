@@ -10,6 +10,7 @@ rtl/oc_ram_pkg.sv
 rtl/oc_ram_1rw.sv
 rtl/oc_ram_1rw_tiled.sv
 rtl/oc_axil_write.sv
+rtl/oc_axil_read.sv
 rtl/demod/oc_demod_regs.sv
 rtl/demod/oc_demod_plan_list.sv
 rtl/demod/oc_demod_plan_close.sv

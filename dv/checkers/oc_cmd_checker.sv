@@ -29,9 +29,12 @@ module oc_cmd_checker
     input logic                s_axil_rready,
     input logic                irq,
 
-    // Write decision of the register block
-    input logic write_fire,
-    input logic write_error,
+    // Write and read decisions of the register block
+    input logic                write_fire,
+    input logic                write_error,
+    input logic                read_fire,
+    input logic [AxiDataW-1:0] read_data,
+    input logic                read_error,
 
     // Queues
     input logic                   cmd_push_valid,
@@ -84,6 +87,7 @@ module oc_cmd_checker
   logic                   r_take;
   logic                   resp_push;
   logic [            1:0] bresp_expected;
+  logic [            1:0] rresp_expected;
 
   assign aw_take   = s_axil_awvalid && s_axil_awready;
   assign w_take    = s_axil_wvalid && s_axil_wready;
@@ -93,6 +97,7 @@ module oc_cmd_checker
   assign resp_push = resp_push_valid && resp_push_ready;
 
   assign bresp_expected = write_error ? 2'b10 : 2'b00;
+  assign rresp_expected = read_error ? 2'b10 : 2'b00;
 
   // The reset check needs a known start, as it has no reset of its own.
   initial in_reset = 1'b0;
@@ -204,6 +209,13 @@ module oc_cmd_checker
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) ar_open <= 2'd1)
   else $error("%m: more than one read in flight");
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire |=> s_axil_rvalid && {s_axil_rresp, s_axil_rdata} == $past(
+      {rresp_expected, read_data}
+  ))
+  else $error("%m: read answered with the wrong response code or data");
 
   a_r_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open == 2'd1)

@@ -35,7 +35,9 @@ bind oc_demod_regs oc_demod_regs_checker #(
                      bank_entry[0][3], bank_entry[0][2], bank_entry[0][1], bank_entry[0][0]}),
     .write_fire    (write_fire),
     .write_error   (write_error),
-    .write_refused (write_refused)
+    .write_refused (write_refused),
+    .read_fire     (u_read.read_fire),
+    .read_data     (read_data)
 );
 
 bind oc_demod_plan oc_demod_plan_checker #(

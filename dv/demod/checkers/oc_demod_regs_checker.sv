@@ -39,7 +39,9 @@ module oc_demod_regs_checker
     input logic [1:0][Modcods-1:0][$bits(modcod_entry_t)-1:0] bank_words,
     input logic                                 write_fire,
     input logic                                 write_error,
-    input logic                                 write_refused
+    input logic                                 write_refused,
+    input logic                                 read_fire,
+    input logic [31:0]                          read_data
 );
 
   // ---------------------------------------------------------------------------
@@ -65,6 +67,12 @@ module oc_demod_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       write_fire |=> s_axil_bvalid && (s_axil_bresp == ($past(write_error) ? 2'b10 : 2'b00)))
   else $error("write answered with the wrong response code");
+
+  // Every read answers OKAY, also at an address that is not listed.
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fire |=> s_axil_rvalid && (s_axil_rresp == 2'b00) && (s_axil_rdata == $past(read_data)))
+  else $error("read answered with a response code other than OKAY or with the wrong data");
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

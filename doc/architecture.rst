@@ -124,17 +124,17 @@ Tables                  oc_cmd   2 banks in flops         Reset to zero
 
 The register block (``oc_cmd_regs``) decodes all twelve address bits and
 answers each access two cycles after its handshake. Its write address, data
-and response are held by ``oc_axil_write``, which the demodulator's register
-block uses too. Every accepted push reserves a response entry, so
-``CMD_FREE`` counts the command queue and the response queue together. The
-executor (``oc_cmd_exec``) pops one command at a time, runs its checks in the
-order of the specification and answers a NOP or stage command three cycles
-after the pop. A MODCOD stage waits for the restoring divider
-(``oc_recip_div``), which takes 19 cycles, so the stage answers 22 cycles
-after the pop. At a swap request the executor takes the queue count, without
-a push of the same cycle, drains exactly that many commands and then swaps.
-The capacity check keeps an exact running sum of shadow slots, updated at each
-carrier stage.
+and response are held by ``oc_axil_write`` and its read address and response
+by ``oc_axil_read``, both of which the demodulator's register block uses too.
+Every accepted push reserves a response entry, so ``CMD_FREE`` counts the
+command queue and the response queue together. The executor (``oc_cmd_exec``)
+pops one command at a time, runs its checks in the order of the specification
+and answers a NOP or stage command three cycles after the pop. A MODCOD stage
+waits for the restoring divider (``oc_recip_div``), which takes 19 cycles, so
+the stage answers 22 cycles after the pop. At a swap request the executor
+takes the queue count, without a push of the same cycle, drains exactly that
+many commands and then swaps. The capacity check keeps an exact running sum of
+shadow slots, updated at each carrier stage.
 
 6.2 oc_term
 -----------

@@ -23,8 +23,8 @@ The block runs on one 400 MHz clock with one synchronous active-low reset and
 is built from eight units that talk through SystemVerilog interfaces. Two
 small arithmetic modules, the CORDIC and the log converter, are shared by the
 UW engine and the symbol pipeline. The register block takes its AXI4-Lite
-write address, data and response from ``oc_axil_write``, which the
-scheduler's register block uses too.
+write channel from ``oc_axil_write`` and its read channel from
+``oc_axil_read``, both of which the scheduler's register block uses too.
 
 2 Units
 =======

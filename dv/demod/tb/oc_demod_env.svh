@@ -39,6 +39,9 @@ endfunction
 
 class oc_demod_env;
 
+  // Output silence that ends the drain
+  localparam int unsigned DrainQuiet = 6000;
+
   virtual oc_demod_sys_tb_if    sys;
   virtual oc_demod_axil_tb_if   axil_vif;
   virtual oc_demod_list_tb_if   list_vif;
@@ -321,7 +324,7 @@ class oc_demod_env;
   // of the last output beat and the end of the stalls and the sources: a
   // stall that was on when the drain began leaves no output beat behind it
   // for longer than the quiet time, yet its queues still hold groups.
-  task drain(int unsigned quiet = 6000, longint unsigned limit = 400_000);
+  task drain(int unsigned quiet = DrainQuiet, longint unsigned limit = 400_000);
     longint unsigned begin_cycle;
     longint          quiet_from;
     draining                     = 1'b1;
@@ -345,9 +348,13 @@ class oc_demod_env;
     end
   endtask
 
-  // Counters are read once the block is quiet and the groups are all in
+  // Counters are read once the block is quiet and the groups are all in. A
+  // beat that leaves after the scoreboard has closed was counted as missing or
+  // dropped, so it shows that the drain ended too early.
   task final_check();
     bit [31:0] values[Counters];
+    longint    closed_cycle;
+    closed_cycle = longint'(sys.cycle);
     scoreboard.final_check();
     for (int n = 0; n < Counters; n++) begin
       logic [31:0] data;
@@ -355,6 +362,9 @@ class oc_demod_env;
       values[n] = data;
     end
     scoreboard.check_counters(values);
+    if (last_output >= closed_cycle || burst_vif.tvalid || report_vif.tvalid)
+      tb_error("env", $sformatf("output still active after the drain ended at cycle %0d",
+                                closed_cycle));
     $display("%s", scoreboard.summary());
   endtask
 

@@ -12,12 +12,16 @@ class oc_demod_ready_source;
   int unsigned     stall_left;
   longint unsigned stalls;
   longint unsigned stalled_cycles;
+  longint unsigned held_cycles;
 
   // Holds the stream until the test releases it
   bit              held;
 
   function bit next();
-    if (held) return 1'b0;
+    if (held) begin
+      held_cycles++;
+      return 1'b0;
+    end
     if (stall_left > 0) begin
       stall_left--;
       stalled_cycles++;

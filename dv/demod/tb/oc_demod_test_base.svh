@@ -92,11 +92,13 @@ class oc_demod_test;
     else $display("FAIL %s: %0d errors", tb_test_name, errors);
   endfunction
 
-  // Trailer latency holds only while the output is always ready
+  // Trailer latency holds only while the output is always ready, which a
+  // test can also break by holding m_burst
   function void check_latency();
     if (env.measure.latency_count == 0) return;
     tb_figure({tb_test_name, "_trailer_latency_max"}, $sformatf("%0d", env.measure.latency_max));
-    if (burst_ready >= 100 && stall_ppm == 0 && env.measure.latency_max > 4096)
+    if (burst_ready >= 100 && stall_ppm == 0 && env.burst_sink.ready.held_cycles == 0 &&
+        env.measure.latency_max > 4096)
       tb_error("latency", $sformatf("trailer %0d cycles after the last beat of its window",
                                     env.measure.latency_max));
   endfunction

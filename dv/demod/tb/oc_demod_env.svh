@@ -323,7 +323,8 @@ class oc_demod_env;
   // groups and reports in their queues. The quiet time counts from the later
   // of the last output beat and the end of the stalls and the sources: a
   // stall that was on when the drain began leaves no output beat behind it
-  // for longer than the quiet time, yet its queues still hold groups.
+  // for longer than the quiet time, yet its queues still hold groups. A stall
+  // that a test starts once the drain is under way holds the drain too.
   task drain(int unsigned quiet = DrainQuiet, longint unsigned limit = 400_000);
     longint unsigned begin_cycle;
     longint          quiet_from;
@@ -337,7 +338,9 @@ class oc_demod_env;
     begin_cycle = sys.cycle;
     quiet_from  = longint'(sys.cycle);
     forever begin
-      if (samples.busy() || lists.busy()) quiet_from = longint'(sys.cycle);
+      if (samples.busy() || lists.busy() || burst_sink.ready.stalling() ||
+          report_sink.ready.stalling())
+        quiet_from = longint'(sys.cycle);
       if (last_output > quiet_from) quiet_from = last_output;
       if (longint'(sys.cycle) - quiet_from >= longint'(quiet)) break;
       @(posedge sys.clk);

@@ -34,6 +34,10 @@ class oc_demod_ready_source;
     end
     return ready_percent >= 100 || chance(ready_percent);
   endfunction
+
+  function bit stalling();
+    return held || stall_left > 0;
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------

@@ -9,10 +9,14 @@
 // until the drain releases them, so the drain begins with the last slot's
 // groups and reports in their queues and no output beat for far longer than
 // its quiet time. Those groups must still come out before the counters are
-// read.
+// read. With +LATE_HOLD=n both outputs are held again for n cycles from
+// LateStart cycles after the drain began, while the queue still holds groups.
 class oc_demod_test_drain_in_stall extends oc_demod_test;
 
-  localparam longint HoldLead = 16_000;
+  localparam longint HoldLead  = 16_000;
+  localparam int     LateStart = 100;
+
+  int unsigned     late_hold;
 
   bit              held_at_drain;
   longint          drain_cycle;
@@ -43,9 +47,20 @@ class oc_demod_test_drain_in_stall extends oc_demod_test;
     if (env.draining) return;
     env.burst_sink.ready.held  = 1'b1;
     env.report_sink.ready.held = 1'b1;
+    if (late_hold == 0) return;
+
+    // Second hold, inside the drain
+    while (!env.draining) @(posedge env.sys.clk);
+    repeat (LateStart) @(posedge env.sys.clk);
+    env.burst_sink.ready.held  = 1'b1;
+    env.report_sink.ready.held = 1'b1;
+    repeat (late_hold) @(posedge env.sys.clk);
+    env.burst_sink.ready.held  = 1'b0;
+    env.report_sink.ready.held = 1'b0;
   endtask
 
   virtual task body();
+    void'($value$plusargs("LATE_HOLD=%d", late_hold));
     env.scoreboard.allow_llr_drop    = 1'b1;
     env.scoreboard.allow_burst_drop  = 1'b1;
     env.scoreboard.allow_report_drop = 1'b1;

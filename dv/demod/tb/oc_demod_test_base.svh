@@ -97,8 +97,11 @@ class oc_demod_test;
   function void check_latency();
     if (env.measure.latency_count == 0) return;
     tb_figure({tb_test_name, "_trailer_latency_max"}, $sformatf("%0d", env.measure.latency_max));
-    if (burst_ready >= 100 && stall_ppm == 0 && env.burst_sink.ready.held_cycles == 0 &&
-        env.measure.latency_max > 4096)
+    if (burst_ready < 100 || stall_ppm != 0 || env.burst_sink.ready.held_cycles != 0) begin
+      $display("%s: trailer latency not checked, m_burst was not always ready", tb_test_name);
+      return;
+    end
+    if (env.measure.latency_max > 4096)
       tb_error("latency", $sformatf("trailer %0d cycles after the last beat of its window",
                                     env.measure.latency_max));
   endfunction

@@ -23,6 +23,7 @@ class oc_demod_test_drain_in_stall extends oc_demod_test;
   longint          silent_cycles;
   longint unsigned burst_beats_before;
   longint unsigned reports_before;
+  longint unsigned late_beats_before;
 
   function new(oc_demod_env env);
     super.new(env);
@@ -54,6 +55,7 @@ class oc_demod_test_drain_in_stall extends oc_demod_test;
     repeat (LateStart) @(posedge env.sys.clk);
     env.burst_sink.ready.held  = 1'b1;
     env.report_sink.ready.held = 1'b1;
+    late_beats_before          = env.burst_beats;
     repeat (late_hold) @(posedge env.sys.clk);
     env.burst_sink.ready.held  = 1'b0;
     env.report_sink.ready.held = 1'b0;
@@ -97,6 +99,8 @@ class oc_demod_test_drain_in_stall extends oc_demod_test;
       tb_error("drain_in_stall", $sformatf("%0d groups and %0d dropped for %0d records",
                                            env.scoreboard.groups_matched,
                                            env.scoreboard.bursts_dropped, records));
+    if (late_hold > 0 && env.burst_beats == late_beats_before)
+      tb_error("drain_in_stall", "no burst beat left after the hold inside the drain");
     if (env.scoreboard.llr_dropped == 0) tb_error("drain_in_stall", "no LLR beat dropped");
   endfunction
 

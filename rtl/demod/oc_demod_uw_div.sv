@@ -40,27 +40,27 @@ module oc_demod_uw_div
     FitNone
   } fit_e;
 
-  logic   [ Stages-1:0] valid;
+  logic        [Stages-1:0] valid;
 
   // ---------------------------------------------------------------------------
   // Slope and curvature
   // ---------------------------------------------------------------------------
   // At an edge the missing neighbour reads as 0 and the best metric is not
-  // doubled, so N is the inner metric, signed toward it, and Q the best.
-  logic                 on_edge;
-  logic   [MetricW-1:0] slope_before;
-  logic   [MetricW-1:0] slope_after;
-  logic   [MetricW-1:0] curve_before;
-  logic   [MetricW-1:0] curve_after;
-  curve_t               peak;
-  fit_e                 fit_in;
+  // doubled, so N is the inner metric, signed toward it, and Q the best. The
+  // edge flags come from a compare on the best position, so each case is
+  // formed beside the full subtraction and chosen after it.
+  logic                     on_edge;
+  logic signed [CurveW-1:0] slope_full;
+  logic signed [CurveW-1:0] slope_first;
+  logic signed [CurveW-1:0] slope_last;
+  curve_t                   rise_full;
+  fit_e                     fit_in;
 
-  assign on_edge      = in_first || in_last;
-  assign slope_before = in_first ? '0 : in_before;
-  assign slope_after  = in_last ? '0 : in_after;
-  assign curve_before = on_edge ? '0 : in_before;
-  assign curve_after  = on_edge ? '0 : in_after;
-  assign peak         = on_edge ? CurveW'(in_best) : {1'b0, in_best, 1'b0};
+  assign on_edge     = in_first || in_last;
+  assign slope_full  = $signed(CurveW'(in_after)) - $signed(CurveW'(in_before));
+  assign slope_first = $signed(CurveW'(in_after));
+  assign slope_last  = -$signed(CurveW'(in_before));
+  assign rise_full   = {1'b0, in_best, 1'b0} - CurveW'(in_before);
 
   always_comb begin
     if ((in_first && in_last) || (in_best == '0)) begin
@@ -79,9 +79,15 @@ module oc_demod_uw_div
   logic        [   TagW-1:0] tag_1;
 
   always_ff @(posedge clk) begin
-    slope   <= $signed(CurveW'(slope_after)) - $signed(CurveW'(slope_before));
-    rise    <= peak - CurveW'(curve_before);
-    after_1 <= curve_after;
+    if (in_first) begin
+      slope <= slope_first;
+    end else if (in_last) begin
+      slope <= slope_last;
+    end else begin
+      slope <= slope_full;
+    end
+    rise    <= on_edge ? CurveW'(in_best) : rise_full;
+    after_1 <= on_edge ? '0 : in_after;
     fit_1   <= fit_in;
     tag_1   <= in_tag;
   end

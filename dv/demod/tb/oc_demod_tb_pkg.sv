@@ -27,5 +27,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_side.svh"
   `include "oc_demod_tests_review2.svh"
   `include "oc_demod_tests_drain.svh"
+  `include "oc_demod_tests_mix.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -189,6 +189,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_drain_in_stall t = new(env);
       test = t;
     end
+    "error_mix": begin
+      oc_demod_test_error_mix t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -246,11 +246,18 @@ class oc_demod_scoreboard;
     end
   endfunction
 
-  // An expected group that never came out
+  // An expected group that never came out. Twins stand for one record, so
+  // the twin of a skipped group is withdrawn and not counted again.
   function void skip(oc_demod_ref_group expected, string where);
-    if (allow_burst_drop) bursts_dropped++;
-    else mismatch($sformatf("%s: group missing %s (status %s)", expected.name(), where,
-                            status_name(expected.status)));
+    if (expected.withdrawn) return;
+    if (expected.twin != null) expected.twin.withdrawn = 1;
+    if (allow_burst_drop) begin
+      bursts_dropped++;
+      tb_note(1, "scoreboard", $sformatf("%s: group dropped %s (status %s)", expected.name(),
+                                         where, status_name(expected.status)));
+    end else
+      mismatch($sformatf("%s: group missing %s (status %s)", expected.name(), where,
+                         status_name(expected.status)));
   endfunction
 
   // ---------------------------------------------------------------------------

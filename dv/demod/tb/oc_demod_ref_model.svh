@@ -146,6 +146,9 @@ class oc_demod_ref_model;
   longint                     close_margin    = 4400 + 256;
   // Cycles a counter or STATUS bit may lag the transfer that changes it
   longint                     count_margin    = 64;
+  // A LATE or bank-close group of a superframe without a MODCOD bank keeps
+  // its status when set, and may also say NO_EPOCH when clear
+  bit                         strict_side     = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -704,9 +707,10 @@ class oc_demod_ref_model;
     group.status        = status;
     group.header_status = status;
     group.finish_cycle  = cycle;
-    // Whether a LATE or swept record of a superframe without a MODCOD bank
-    // says NO_EPOCH instead is not settled, so both are taken.
-    if (table_bank.modcod_bank < 0) group.alternative[oc_demod_pkg::StatusNoEpoch] = 1;
+    // A LATE or swept record of a superframe without a MODCOD bank keeps its
+    // status. Unless strict_side is set, NO_EPOCH is taken as well.
+    if (table_bank.modcod_bank < 0 && !strict_side)
+      group.alternative[oc_demod_pkg::StatusNoEpoch] = 1;
     seal_header(group);
     side[carrier].push_back(group);
     release_bank(table_bank.modcod_bank, cycle + trailer_margin);

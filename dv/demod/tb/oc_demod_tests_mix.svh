@@ -532,6 +532,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
   endtask
 
   virtual task body();
+    env.model.strict_side = 1'b1;
     if (heavy_stalls) begin
       env.scoreboard.allow_llr_drop    = 1'b1;
       env.scoreboard.allow_burst_drop  = 1'b1;

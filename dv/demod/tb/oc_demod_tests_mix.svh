@@ -150,7 +150,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
 
   // Records of a list are held from one of them until the samples have passed
   // its window start, by a few beats (a race with the lookup) or by many
-  function int draw_late(oc_demod_list lists[$], int unsigned window);
+  function void draw_late(oc_demod_list lists[$], int unsigned window, ref int held[int]);
     int          candidates[$];
     int          pick;
     int unsigned beat;
@@ -158,8 +158,9 @@ class oc_demod_test_error_mix extends oc_demod_test;
     int unsigned start_symbol;
     int unsigned release_at;
     oc_demod_list list;
-    foreach (lists[i]) if (lists[i].beats.size() > 1) candidates.push_back(i);
-    if (candidates.size() == 0) return -1;
+    foreach (lists[i])
+      if (lists[i].beats.size() > 1 && lists[i].release_symbol < 0) candidates.push_back(i);
+    if (candidates.size() == 0) return;
     pick         = candidates[$urandom % candidates.size()];
     list         = lists[pick];
     beat         = urand_range(1, list.beats.size() - 1);
@@ -169,8 +170,8 @@ class oc_demod_test_error_mix extends oc_demod_test;
     if (release_at > span_of(list.carrier) - 2) release_at = span_of(list.carrier) - 2;
     list.release_beat   = beat;
     list.release_symbol = release_at;
+    held[list.carrier]  = release_at;
     tally("late lists");
-    return list.carrier;
   endfunction
 
   // Skipped and repeated indices, mostly inside windows, and now and then a
@@ -183,7 +184,8 @@ class oc_demod_test_error_mix extends oc_demod_test;
       symbol  = urand_range(0, span_of(carrier) - 1);
       if (env.plan.slots_of(carrier) > 0 && chance(70))
         symbol = urand_range(0, env.plan.slots_of(carrier) - 1) * 1024 +
-                 urand_range(BurstStart - window + 1, BurstStart + BurstSymbols + window);
+                 (chance(15) ? BurstStart - window :
+                  urand_range(BurstStart - window + 1, BurstStart + BurstSymbols + window));
       if (chance(80)) begin
         env.samples.add_fault(carrier, sf, symbol, FaultSkip);
         tally("skipped indices");
@@ -207,11 +209,15 @@ class oc_demod_test_error_mix extends oc_demod_test;
   endfunction
 
   // Indices out of range for the class, anywhere
-  function void draw_bad_beats(int unsigned sf);
+  function void draw_bad_beats(int unsigned sf, int unsigned window);
     repeat (urand_range(0, 2)) begin
       int unsigned carrier;
+      int unsigned symbol;
       carrier = active_carrier();
-      env.samples.add_fault(carrier, sf, urand_range(0, span_of(carrier) - 1), FaultIndex,
+      symbol  = urand_range(0, span_of(carrier) - 1);
+      if (env.plan.slots_of(carrier) > 0 && chance(30))
+        symbol = urand_range(0, env.plan.slots_of(carrier) - 1) * 1024 + BurstStart - window;
+      env.samples.add_fault(carrier, sf, symbol, FaultIndex,
                             urand_range(327_680 >> env.plan.class_of[carrier], 524_287));
       tally("bad beats");
     end
@@ -234,7 +240,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
   // A list that breaks a rule goes in after the first good list of its
   // superframe, or a good list has one of its records broken
   function void draw_list_fault(ref oc_demod_list lists[$], input int unsigned sf,
-                                input int unsigned epoch, input int held);
+                                input int unsigned epoch);
     list_fault_e  fault;
     oc_demod_list list;
     int           position;
@@ -263,8 +269,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
       end
       default: begin
         foreach (lists[i])
-          if (lists[i].beats.size() > 1 && int'(lists[i].carrier) != held &&
-              lists[i].release_symbol < 0)
+          if (lists[i].beats.size() > 1 && lists[i].release_symbol < 0)
             candidates.push_back(i);
         if (candidates.size() == 0) return;
         list = lists[candidates[$urandom % candidates.size()]];
@@ -302,7 +307,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
       oc_demod_list lists[$];
       int unsigned  sf;
       int unsigned  window;
-      int           held;
+      int           held[int];
       int unsigned  hold;
 
       sf     = (first + n) & 24'hFFFFFF;
@@ -327,22 +332,26 @@ class oc_demod_test_error_mix extends oc_demod_test;
       env.plan.build(sf, lists);
 
       // The samples start only once the first superframe's lists are in
-      held = -1;
-      if (n > 0 && chance(45)) held = draw_late(lists, window);
+      held.delete();
+      if (n > 0 && chance(60)) repeat (urand_range(1, 2)) draw_late(lists, window, held);
       draw_gaps(sf, window);
-      draw_bad_beats(sf);
+      draw_bad_beats(sf, window);
 
-      // A carrier falls silent only where two later superframes close it
+      // A carrier falls silent only where two later superframes close it, and
+      // after the beat that releases its held records
       if (n + 3 <= count && chance(25)) begin
         int unsigned carrier;
-        carrier = active_carrier();
-        if (int'(carrier) != held) begin
-          env.samples.add_fault(carrier, sf, urand_range(0, span_of(carrier) - 1), FaultSilence);
+        int unsigned first_symbol;
+        carrier      = active_carrier();
+        first_symbol = held.exists(carrier) ? held[carrier] + 1 : 0;
+        if (first_symbol < span_of(carrier)) begin
+          env.samples.add_fault(carrier, sf, urand_range(first_symbol, span_of(carrier) - 1),
+                                FaultSilence);
           tally("silent carriers");
         end
       end
 
-      if (chance(50)) repeat (urand_range(1, 2)) draw_list_fault(lists, sf, sf_epoch[n], held);
+      if (chance(50)) repeat (urand_range(1, 2)) draw_list_fault(lists, sf, sf_epoch[n]);
 
       // Empty class-0 lists past the 4,096 table slots
       if (chance(10)) begin

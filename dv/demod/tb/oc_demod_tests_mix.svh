@@ -109,7 +109,11 @@ class oc_demod_test_error_mix extends oc_demod_test;
     env.plan.epoch  = epoch_base;
     irq_enable      = urand_range(1, 511);
     superframes     = 4;
-    lead            = 3;
+    lead            = urand_range(2, 4);
+
+    // Carriers of a class in phase, so that their window starts queue for
+    // the burst table and a held record can meet a slower lookup
+    env.samples.aligned = chance(25);
     if (chance(20)) first_sf = 24'hFFFFFE;
 
     // m_burst never always ready, so the latency bound of an always-ready
@@ -552,14 +556,16 @@ class oc_demod_test_error_mix extends oc_demod_test;
     if (with_reset) begin
       int unsigned count;
       int unsigned reset_at;
+      // Both phases together stay within six superframes, for the run time
       count    = urand_range(2, 3);
       reset_at = urand_range(20_000, count * env.plan.span_slots * SlotCycles - 5000);
+      if (reset_at > 240_000) reset_at = urand_range(200_000, 240_000);
       run_phase(first_sf, count, reset_at);
       tb_note(0, "error_mix", $sformatf("reset at cycle %0d", tb_cycle));
       env.reset(urand_range(1, 40));
       tally("resets");
       configure();
-      run_phase((first_sf + 40) & 24'hFFFFFF, urand_range(3, 4), 0);
+      run_phase((first_sf + 40) & 24'hFFFFFF, 3, 0);
     end else begin
       run_phase(first_sf, superframes, 0);
     end
@@ -602,8 +608,9 @@ class oc_demod_test_error_mix extends oc_demod_test;
       line = {line, $sformatf("%0d %s", drawn[name], name)};
     end
     tb_figure("error_mix_drawn", line);
-    tb_figure("error_mix_settings", $sformatf("%0d carriers, heavy stalls %0d, reset %0d",
-                                              active_count(), heavy_stalls, with_reset));
+    tb_figure("error_mix_settings", $sformatf(
+              "%0d carriers, lead %0d, aligned %0d, heavy stalls %0d, reset %0d", active_count(),
+              lead, env.samples.aligned, heavy_stalls, with_reset));
     if (!irq_read) return;
 
     want = expected_irq();

@@ -37,6 +37,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
   // Draws of the run
   bit          heavy_stalls;
   bit          with_reset;
+  int unsigned level = 1;
   int unsigned irq_enable;
   int unsigned epoch_base;
 
@@ -64,6 +65,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
   bit          irq_read;
 
   int unsigned drawn           [string];
+  bit          unserved        [int unsigned];
 
   function new(oc_demod_env env);
     super.new(env);
@@ -125,6 +127,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
     with_reset   = chance(35);
     if ($value$plusargs("MIX_HEAVY=%d", forced)) heavy_stalls = forced != 0;
     if ($value$plusargs("MIX_RESET=%d", forced)) with_reset = forced != 0;
+    void'($value$plusargs("MIX_LEVEL=%d", level));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -181,7 +184,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
   // Skipped and repeated indices, mostly inside windows, and now and then a
   // run of skips that ends on the next window start
   function void draw_gaps(int unsigned sf, int unsigned window);
-    repeat (urand_range(0, 3)) begin
+    repeat (urand_range(0, 3 * level)) begin
       int unsigned carrier;
       int unsigned symbol;
       carrier = active_carrier();
@@ -214,7 +217,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
 
   // Indices out of range for the class, anywhere
   function void draw_bad_beats(int unsigned sf, int unsigned window);
-    repeat (urand_range(0, 2)) begin
+    repeat (urand_range(0, 2 * level)) begin
       int unsigned carrier;
       int unsigned symbol;
       carrier = active_carrier();
@@ -319,11 +322,12 @@ class oc_demod_test_error_mix extends oc_demod_test;
       sf_window.push_back(window);
       if (n > 0 && chance(12)) begin
         sf_epoch.push_back(8'(epoch_base - 64));
+        unserved[sf] = 1'b1;
         tally("superframes of an unserved epoch");
       end else sf_epoch.push_back(8'(epoch_base + n));
       sf_bank_change.push_back(chance(40));
       sf_stale_list.push_back(n > 0 && chance(30));
-      sf_window_writes.push_back(chance(50) ? urand_range(1, 3) : 0);
+      sf_window_writes.push_back(chance(50) ? urand_range(1, 3 * level) : 0);
       sf_burst_ready.push_back(chance(50) ? 100 : urand_range(heavy_stalls ? 40 : 60, 95));
       sf_report_ready.push_back(chance(50) ? 100 : urand_range(heavy_stalls ? 20 : 60, 95));
       hold = 0;
@@ -337,7 +341,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
 
       // The samples start only once the first superframe's lists are in
       held.delete();
-      if (n > 0 && chance(60)) repeat (urand_range(1, 2)) draw_late(lists, window, held);
+      if (n > 0 && chance(60)) repeat (urand_range(1, 2 * level)) draw_late(lists, window, held);
       draw_gaps(sf, window);
       draw_bad_beats(sf, window);
 
@@ -355,7 +359,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
         end
       end
 
-      if (chance(50)) repeat (urand_range(1, 2)) draw_list_fault(lists, sf, sf_epoch[n]);
+      if (chance(50)) repeat (urand_range(1, 2 * level)) draw_list_fault(lists, sf, sf_epoch[n]);
 
       // Empty class-0 lists past the 4,096 table slots
       if (chance(10)) begin
@@ -608,6 +612,8 @@ class oc_demod_test_error_mix extends oc_demod_test;
       line = {line, $sformatf("%0d %s", drawn[name], name)};
     end
     tb_figure("error_mix_drawn", line);
+    tb_figure("error_mix_unserved_side", $sformatf("%0d LATE or GAP groups of an unserved epoch",
+                                                   unserved_side()));
     tb_figure("error_mix_settings", $sformatf(
               "%0d carriers, lead %0d, aligned %0d, heavy stalls %0d, reset %0d", active_count(),
               lead, env.samples.aligned, heavy_stalls, with_reset));
@@ -620,6 +626,16 @@ class oc_demod_test_error_mix extends oc_demod_test;
     if (final_pin !== ((final_irq & irq_enable) != 0))
       tb_error("error_mix", $sformatf("irq %b with IRQ_STATUS %03h and IRQ_ENABLE %03h",
                                       final_pin, final_irq, irq_enable));
+  endfunction
+
+  function int unsigned unserved_side();
+    int unsigned count;
+    count = 0;
+    foreach (env.measure.outcomes[i])
+      if (unserved.exists(env.measure.outcomes[i].sf) &&
+          env.measure.outcomes[i].status inside {StatusLate, StatusGap})
+        count++;
+    return count;
   endfunction
 
   function int unsigned active_count();

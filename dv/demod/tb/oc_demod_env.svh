@@ -123,9 +123,14 @@ class oc_demod_env;
     reset(reset_cycles);
   endtask
 
+  // Reset is released on the falling edge after the last reset edge. Released
+  // with that edge itself, a reset of one cycle left the bound checkers
+  // enabled in its only reset cycle, because their disable condition reads the
+  // new value. The block sees the same edges either way.
   task reset(int unsigned cycles);
     sys.rst_n <= 1'b0;
     repeat (cycles) @(posedge sys.clk);
+    @(negedge sys.clk);
     sys.rst_n <= 1'b1;
     resets++;
     @(posedge sys.clk);

@@ -83,7 +83,8 @@ class oc_demod_test_error_mix extends oc_demod_test;
     int unsigned index;
     int          forced;
 
-    counts = '{urand_range(2, 4), urand_range(1, 3), urand_range(0, 2), urand_range(0, 1), 0, 0};
+    counts = '{urand_range(2, 4), urand_range(1, 3), urand_range(0, 2), urand_range(0, 1),
+              urand_range(0, 1), urand_range(0, 1)};
     for (int c = 0; c < int'(SpareCarrier); c++) order.push_back(c);
     order.shuffle();
     env.plan.clear();
@@ -560,13 +561,16 @@ class oc_demod_test_error_mix extends oc_demod_test;
     if (with_reset) begin
       int unsigned count;
       int unsigned reset_at;
+      int unsigned reset_cycles;
       // Both phases together stay within six superframes, for the run time
       count    = urand_range(2, 3);
       reset_at = urand_range(20_000, count * env.plan.span_slots * SlotCycles - 5000);
       if (reset_at > 240_000) reset_at = urand_range(200_000, 240_000);
       run_phase(first_sf, count, reset_at);
-      tb_note(0, "error_mix", $sformatf("reset at cycle %0d", tb_cycle));
-      env.reset(urand_range(1, 40));
+      reset_cycles = urand_range(1, 40);
+      tb_note(0, "error_mix", $sformatf("reset at cycle %0d for %0d cycles", tb_cycle,
+                                        reset_cycles));
+      env.reset(reset_cycles);
       tally("resets");
       configure();
       run_phase((first_sf + 40) & 24'hFFFFFF, 3, 0);

@@ -65,6 +65,7 @@ class oc_demod_test_error_mix extends oc_demod_test;
   bit          irq_read;
 
   int unsigned drawn           [string];
+  oc_demod_list broken_lists   [$];
   bit          unserved        [int unsigned];
 
   function new(oc_demod_env env);
@@ -245,39 +246,41 @@ class oc_demod_test_error_mix extends oc_demod_test;
     return list;
   endfunction
 
+  function bit is_broken(oc_demod_list list);
+    foreach (broken_lists[i]) if (broken_lists[i] == list) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // A list that breaks a rule goes in after the first good list of its
-  // superframe, or a good list has one of its records broken
+  // superframe, or a good list has one of its records broken. A broken list
+  // takes its carrier from the last good list before it, which the block has
+  // taken, so that the rule it breaks is the one drawn.
   function void draw_list_fault(ref oc_demod_list lists[$], input int unsigned sf,
                                 input int unsigned epoch);
     list_fault_e  fault;
     oc_demod_list list;
+    oc_demod_list good;
     int           position;
+    int           previous;
     int           candidates[$];
     int unsigned  beat;
     if (lists.size() == 0) return;
     fault    = list_fault_e'(urand_range(0, ListFaults - 1));
     position = urand_range(1, lists.size());
+    previous = position - 1;
+    while (previous > 0 && is_broken(lists[previous])) previous--;
+    good = lists[previous];
     case (fault)
-      ListDuplicate: begin
-        list = make_list(lists[position-1].carrier, sf, epoch, lists[position-1].class_id, 1);
-        lists.insert(position, list);
-      end
-      ListEpoch: begin
-        list = make_list(lists[position-1].carrier + 1, sf, 8'(epoch + urand_range(1, 255)), 0, 1);
-        lists.insert(position, list);
-      end
-      ListClass: begin
-        list = make_list(lists[position-1].carrier + 1, sf, epoch, urand_range(6, 7), 1);
-        lists.insert(position, list);
-      end
+      ListDuplicate: list = make_list(good.carrier, sf, epoch, good.class_id, 1);
+      ListEpoch: list = make_list(good.carrier + 1, sf, 8'(epoch + urand_range(1, 255)), 0, 1);
+      ListClass: list = make_list(good.carrier + 1, sf, epoch, urand_range(6, 7), 1);
       ListNoHeader: begin
-        list = make_list(lists[position-1].carrier + 1, sf, epoch, 0, 2);
+        list = make_list(good.carrier + 1, sf, epoch, 0, 2);
         void'(list.beats.pop_front());
-        lists.insert(position, list);
       end
       default: begin
         foreach (lists[i])
-          if (lists[i].beats.size() > 1 && lists[i].release_symbol < 0)
+          if (lists[i].beats.size() > 1 && lists[i].release_symbol < 0 && !is_broken(lists[i]))
             candidates.push_back(i);
         if (candidates.size() == 0) return;
         list = lists[candidates[$urandom % candidates.size()]];
@@ -296,6 +299,10 @@ class oc_demod_test_error_mix extends oc_demod_test;
         endcase
       end
     endcase
+    if (fault inside {ListDuplicate, ListEpoch, ListClass, ListNoHeader}) begin
+      lists.insert(position, list);
+      broken_lists.push_back(list);
+    end
     tally($sformatf("list fault %s", fault.name()));
   endfunction
 

@@ -626,6 +626,7 @@ class oc_demod_ref_model;
   function void late_record(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot);
     oc_demod_ref_start entry;
     oc_demod_ref_group late;
+    oc_demod_ref_group found;
     int index;
     index = carrier * 320 + slot;
     entry = first_start(carrier, table_bank.sf[7:0], slot);
@@ -642,6 +643,18 @@ class oc_demod_ref_model;
                                                oc_demod_pkg::StatusLate);
       table_bank.late_twin[index] = late;
       open_late(entry, table_bank, carrier, slot);
+    end else if (entry.sf8 == table_bank.sf[7:0] && entry.slot == slot &&
+                 table_bank.modcod_bank < 0) begin
+      // Found by its own lookup, the record of an unserved superframe leaves
+      // as NO_EPOCH without a window
+      table_bank.looked[index]    = 1;
+      late                        = side_group(cycle, table_bank, carrier, slot,
+                                               oc_demod_pkg::StatusLate);
+      found                       = side_group(cycle, table_bank, carrier, slot,
+                                               oc_demod_pkg::StatusNoEpoch);
+      late.twin                   = found;
+      found.twin                  = late;
+      table_bank.late_twin[index] = late;
     end else if (entry.sf8 == table_bank.sf[7:0] && entry.slot > slot) begin
       late                        = side_group(cycle, table_bank, carrier, slot,
                                                oc_demod_pkg::StatusLate);

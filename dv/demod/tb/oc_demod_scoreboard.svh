@@ -226,7 +226,7 @@ class oc_demod_scoreboard;
         else begin
           found = find_handle(model.in_order[carrier], expected);
           if (found < 0) expected = null;
-          for (int i = 0; i < found; i++) skip(model.in_order[carrier][0], "before a later group");
+          for (int i = 0; i < found; i++) skip(model.in_order[carrier][i], "before a later group");
           for (int i = 0; i < found; i++) void'(model.in_order[carrier].pop_front());
           if (found >= 0) void'(model.in_order[carrier].pop_front());
         end

@@ -3,6 +3,7 @@
 // =============================================================================
 
 package tb_oc_demod_ref_model_pkg;
+  `include "oc_demod_tb_util.svh"
   `include "oc_demod_ref_types.svh"
   `include "oc_demod_ref_dsp.svh"
   `include "oc_demod_ref_model.svh"

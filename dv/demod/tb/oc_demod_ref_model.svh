@@ -147,8 +147,9 @@ class oc_demod_ref_model;
   // Cycles a counter or STATUS bit may lag the transfer that changes it
   longint                     count_margin    = 64;
   // A LATE or bank-close group of a superframe without a MODCOD bank keeps
-  // its status when set, and may also say NO_EPOCH when clear
-  bit                         strict_side     = 1'b0;
+  // its status when set, as the datasheet requires, and may also say
+  // NO_EPOCH when clear
+  bit                         strict_side     = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Registers

@@ -102,24 +102,28 @@ module oc_demod_track_symbol
   function automatic value_t normalize(input logic signed [GainProductW-1:0] x,
                                        input logic [GainShiftW-1:0] shift);
     logic signed [GainProductW:0] t;
+    value_t                       result;
     t = $signed({x, 1'b0}) >>> shift;
     if (t >= (GainProductW + 1)'(4095)) begin
-      return value_t'(12'sd2047);
+      result = value_t'(12'sd2047);
+    end else if (t <= -(GainProductW + 1)'(4098)) begin
+      result = value_t'(-12'sd2048);
+    end else begin
+      result = value_t'(t[12:1] + 12'(t[0]));
     end
-    if (t <= -(GainProductW + 1)'(4098)) begin
-      return value_t'(-12'sd2048);
-    end
-    return value_t'(t[12:1] + 12'(t[0]));
+    return result;
   endfunction
 
   function automatic value_t saturate(input logic signed [33:0] value);
+    value_t result;
     if (value > 34'sd2047) begin
-      return value_t'(12'sd2047);
+      result = value_t'(12'sd2047);
+    end else if (value < -34'sd2048) begin
+      result = value_t'(-12'sd2048);
+    end else begin
+      result = value_t'(value);
     end
-    if (value < -34'sd2048) begin
-      return value_t'(-12'sd2048);
-    end
-    return value_t'(value);
+    return result;
   endfunction
 
   // ===========================================================================

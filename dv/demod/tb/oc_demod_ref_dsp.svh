@@ -24,6 +24,9 @@ class oc_demod_ref_dsp;
   static int     pulse_table[9];
   static real    cordic_gain;
 
+  // Symbols clipped by the normalization and by the derotation, high and low
+  static longint unsigned clipped[2][2];
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
@@ -293,7 +296,15 @@ class oc_demod_ref_dsp;
   endfunction
 
   static function longint normalize(longint v, int gain, int gain_shift);
-    return sat((v * gain + (longint'(1) <<< (gain_shift - 1))) >>> gain_shift, 12);
+    longint value;
+    value = (v * gain + (longint'(1) <<< (gain_shift - 1))) >>> gain_shift;
+    count_clip(0, value);
+    return sat(value, 12);
+  endfunction
+
+  static function void count_clip(int step, longint value);
+    if (value > 2047) clipped[step][0]++;
+    if (value < -2048) clipped[step][1]++;
   endfunction
 
   static function void derotate(input longint y_i, input longint y_q, input longint phase,
@@ -303,8 +314,12 @@ class oc_demod_ref_dsp;
     index = int'(((phase + 512) >> 10) & 1023);
     c     = cos_table[index];
     t     = sin_table[index];
-    z_i   = sat((y_i * c + y_q * t + 1024) >>> 11, 12);
-    z_q   = sat((y_q * c - y_i * t + 1024) >>> 11, 12);
+    z_i   = (y_i * c + y_q * t + 1024) >>> 11;
+    z_q   = (y_q * c - y_i * t + 1024) >>> 11;
+    count_clip(1, z_i);
+    count_clip(1, z_q);
+    z_i = sat(z_i, 12);
+    z_q = sat(z_q, 12);
   endfunction
 
   // ---------------------------------------------------------------------------

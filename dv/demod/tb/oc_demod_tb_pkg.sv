@@ -25,5 +25,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_review.svh"
   `include "oc_demod_tests_directed.svh"
   `include "oc_demod_tests_side.svh"
+  `include "oc_demod_tests_coverage.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -177,6 +177,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_epoch_unserved t = new(env);
       test = t;
     end
+    "list_counts": begin
+      oc_demod_test_list_counts t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -223,6 +223,20 @@ class oc_demod_test_uw_mismatch extends oc_demod_directed_test;
     env.write(RegUw0 + 12'hC, env.channel.uw[127:96] ^ 32'h0000_FFFF);
   endtask
 
+  // The reference model clips both ways at both steps
+  virtual function void check();
+    string steps[2] = '{"normalization", "derotation"};
+    for (int step = 0; step < 2; step++) begin
+      tb_figure({tb_test_name, "_clipped_", steps[step]},
+                $sformatf("%0d high, %0d low", oc_demod_ref_dsp::clipped[step][0],
+                          oc_demod_ref_dsp::clipped[step][1]));
+      for (int side = 0; side < 2; side++)
+        if (oc_demod_ref_dsp::clipped[step][side] == 0)
+          tb_error("uw_mismatch", $sformatf("no symbol clipped %s in the %s",
+                                            side == 0 ? "high" : "low", steps[step]));
+    end
+  endfunction
+
 endclass
 
 // -----------------------------------------------------------------------------

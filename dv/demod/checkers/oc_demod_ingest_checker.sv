@@ -136,8 +136,14 @@ module oc_demod_ingest_checker
   logic                own_end;
 
   // A start on a carrier whose kept window has not sent its region and end
-  // cuts that window, which sends them in the next cycle
-  assign cut = start && kept[beat_carrier] && !(pushed[beat_carrier] && closed[beat_carrier]);
+  // cuts that window, which sends them in the next cycle. The end of a window
+  // closed in the cycle before leaves with the next start's beat, so it counts
+  // as sent for that start.
+  logic                end_now;
+
+  assign end_now = own_end && (end_carrier == beat_carrier);
+  assign cut = start && kept[beat_carrier] &&
+      !(pushed[beat_carrier] && (closed[beat_carrier] || end_now));
   assign cut_pushed = pushed[beat_carrier];
   assign own_push = push && !(cut_q && (push_carrier == cut_carrier_q));
   assign own_end = end_valid && !(cut_q && (end_carrier == cut_carrier_q));
@@ -161,7 +167,7 @@ module oc_demod_ingest_checker
       if (own_push) begin
         pushed[push_carrier] <= 1'b1;
       end
-      if (own_end) begin
+      if (own_end && !(start && end_now)) begin
         closed[end_carrier] <= 1'b1;
       end
     end

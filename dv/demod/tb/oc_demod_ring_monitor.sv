@@ -69,6 +69,7 @@ module oc_demod_ring_monitor
       // Occupancy from the oldest unread beat
       for (int c = 0; c < Carriers; c++) begin
         int unsigned occupancy;
+        oc_demod_tb_pkg::tb_ring_behind[c] = int'(CountW'(stored[c] - tail[c]));
         if (stored[c] === last_stored[c] && tail[c] === last_tail[c] && !pushed[c]) continue;
         last_stored[c] = stored[c];
         last_tail[c]   = tail[c];

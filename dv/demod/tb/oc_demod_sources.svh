@@ -54,6 +54,10 @@ class oc_demod_sample_source;
   logic [BeatW-1:0]             beat_data;
   logic [TuserW-1:0]            beat_user;
 
+  // Raw beats sent back to back, one a cycle
+  logic [BeatW-1:0]             train_data   [$];
+  logic [TuserW-1:0]            train_user   [$];
+
   // Faults by carrier, superframe and symbol: kind and value
   oc_demod_fault_e              fault_kind   [longint];
   int unsigned                  fault_value  [longint];
@@ -104,7 +108,7 @@ class oc_demod_sample_source;
   endfunction
 
   function bit busy();
-    return running || pending;
+    return running || pending || train_data.size() > 0;
   endfunction
 
   function void stop();
@@ -114,6 +118,8 @@ class oc_demod_sample_source;
     due_now.delete();
     foreach (wheel[i]) wheel[i].delete();
     carriers_left = 0;
+    train_data.delete();
+    train_user.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -244,6 +250,11 @@ class oc_demod_sample_source;
       end
 
       while (!pending && due_now.size() > 0) pending = make_beat();
+      if (!pending && train_data.size() > 0) begin
+        beat_data = train_data.pop_front();
+        beat_user = train_user.pop_front();
+        pending   = 1'b1;
+      end
       if (pending) begin
         vif.tdata  <= beat_data;
         vif.tuser  <= beat_user;
@@ -261,6 +272,20 @@ class oc_demod_sample_source;
     beat_user = user;
     pending   = 1'b1;
     while (pending) @(posedge vif.clk);
+  endtask
+
+  // Beats of one carrier, first to last symbol, queued to go one a cycle
+  // after those already queued
+  function void queue_train(int unsigned carrier, int unsigned sf, int unsigned first,
+                            int unsigned last);
+    for (int unsigned symbol = first; symbol <= last; symbol++) begin
+      train_data.push_back(channel.beat(carrier, sf, symbol));
+      train_user.push_back({SymbolW'(symbol), SfTagW'(sf), CarrierW'(carrier)});
+    end
+  endfunction
+
+  task send_train();
+    while ((train_data.size() > 0 || pending) && vif.rst_n) @(posedge vif.clk);
   endtask
 
 endclass

@@ -181,6 +181,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_list_counts t = new(env);
       test = t;
     end
+    "full_start": begin
+      oc_demod_test_full_start t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

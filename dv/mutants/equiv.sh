@@ -6,8 +6,10 @@
 #
 # Proves the module that holds the mutated line, with its default parameters,
 # against the same module with the mutant applied, by SAT to depth 10 with
-# memories mapped to flops. Only a proof passes; a difference, an undecided
-# partition or a tool failure exits non-zero.
+# memories mapped to flops. The modules below it are unchanged and are kept
+# as black boxes, so that RAM wrappers do not become flops. Only a proof
+# passes; a difference, an undecided partition or a tool failure exits
+# non-zero. JOBS partitions are proved at a time (2 by default).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -59,12 +61,16 @@ fi
 
 cat >"$work/mutant.eqy" <<EOF
 [gold]
-read_slang -f gold.f --top $module --allow-toplevel-iface-ports
+read_slang -f gold.f --top $module --allow-toplevel-iface-ports --best-effort-hierarchy
+hierarchy -top $module
+blackbox $module %n
 prep -top $module
 memory_map
 
 [gate]
-read_slang -f gate.f --top $module --allow-toplevel-iface-ports
+read_slang -f gate.f --top $module --allow-toplevel-iface-ports --best-effort-hierarchy
+hierarchy -top $module
+blackbox $module %n
 prep -top $module
 memory_map
 
@@ -73,7 +79,7 @@ use sat
 depth 10
 EOF
 
-if (cd "$work" && eqy -f mutant.eqy) >"$work/eqy.log" 2>&1; then
+if (cd "$work" && eqy -f -j "${JOBS:-2}" mutant.eqy) >"$work/eqy.log" 2>&1; then
   echo "equiv: $id ($module) proved equivalent ($work/eqy.log)"
 else
   tail -n 20 "$work/eqy.log"

@@ -6,10 +6,14 @@
 #
 # Proves the module that holds the mutated line, with its default parameters,
 # against the same module with the mutant applied, by SAT to depth 10 with
-# memories mapped to flops. The modules below it are unchanged and are kept
-# as black boxes, so that RAM wrappers do not become flops. Only a proof
-# passes; a difference, an undecided partition or a tool failure exits
-# non-zero. JOBS partitions are proved at a time (2 by default).
+# memories mapped to flops. A partition that SAT has not decided in a minute
+# goes to SymbiYosys, whose solver merges the terms that both sides share.
+# The modules below the mutated one are unchanged and are kept as black
+# boxes, so that RAM wrappers do not become flops. FOLDER/proofs/ID.eqy,
+# where it exists, is added to the configuration, for a module that needs
+# its own grouping of nets. Only a proof passes; a difference, an undecided
+# partition or a tool failure exits non-zero. JOBS partitions are proved at
+# a time (2 by default).
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -77,12 +81,23 @@ memory_map
 [strategy sat]
 use sat
 depth 10
-EOF
+timeout 60
 
+[strategy sby]
+use sby
+depth 10
+engine smtbmc bitwuzla
+EOF
+extra=$folder/proofs/$id.eqy
+if [ -f "$extra" ]; then
+  { echo; cat "$extra"; } >>"$work/mutant.eqy"
+fi
+
+start=$(date +%s)
 if (cd "$work" && eqy -f -j "${JOBS:-2}" mutant.eqy) >"$work/eqy.log" 2>&1; then
-  echo "equiv: $id ($module) proved equivalent ($work/eqy.log)"
+  echo "equiv: $id ($module) proved equivalent in $(($(date +%s) - start)) s ($work/eqy.log)"
 else
   tail -n 20 "$work/eqy.log"
-  echo "equiv: $id ($module) not proved ($work/eqy.log)"
+  echo "equiv: $id ($module) not proved after $(($(date +%s) - start)) s ($work/eqy.log)"
   exit 1
 fi

@@ -257,7 +257,8 @@ FORMAL_PROOFS := oc_cmd:safety oc_cmd:bound oc_cmd:cover \
                  oc_place:grid oc_place:groups oc_place:cover \
                  oc_demod_out:groups oc_demod_out:llrs oc_demod_out:cover \
                  oc_demod_ring:order oc_demod_ring:cover \
-                 oc_demod_region_queue:order oc_demod_region_queue:cover
+                 oc_demod_region_queue:order oc_demod_region_queue:cover \
+                 oc_demod_uw:spacing oc_demod_uw:cover
 
 .PHONY: formal
 

@@ -2,9 +2,11 @@
 # M34.sby : UW back end against mutant M34 under the result spacing
 # =============================================================================
 # metric proves by k-induction that both copies read the same metric, with
-# the same valids, whenever the metric is taken. outputs proves the whole
-# estimate equal. unspaced drops the spacing assumption and must find the
-# difference, and cover reaches a metric read and an estimate.
+# the same valids, whenever the metric is taken. outputs compares the whole
+# estimate. It was stopped undecided after 12 minutes, with its base case at
+# step 20, so the mutant's proof names the other three tasks. unspaced drops
+# the spacing assumption and must find the difference, and cover reaches a
+# metric read and an estimate.
 
 [tasks]
 metric

@@ -12,12 +12,12 @@ module oc_demod_uw_fv
     input config_t settings,
 
     // Region queue
-    input logic                region_valid,
-    input logic [CarrierW-1:0] region_carrier,
-    input logic [  CountW-1:0] region_base,
-    input logic [ WindowW-1:0] region_window,
-    input logic                region_skip,
-    input burst_t              region_burst,
+    input logic                  region_valid,
+    input logic   [CarrierW-1:0] region_carrier,
+    input logic   [  CountW-1:0] region_base,
+    input logic   [ WindowW-1:0] region_window,
+    input logic                  region_skip,
+    input burst_t                region_burst,
 
     // Ring
     input logic             ring_ready,
@@ -41,25 +41,25 @@ module oc_demod_uw_fv
   // ---------------------------------------------------------------------------
   // Engine
   // ---------------------------------------------------------------------------
-  oc_demod_cfg_if      cfg ();
-  oc_demod_region_if   region ();
+  oc_demod_cfg_if cfg ();
+  oc_demod_region_if region ();
   oc_demod_ring_read_if ring ();
   oc_demod_estimate_if estimate ();
 
-  assign cfg.cfg             = settings;
-  assign cfg.bank_valid      = '0;
-  assign cfg.bank_first      = '{default: '0};
-  assign region.valid        = region_valid;
-  assign region.carrier      = region_carrier;
-  assign region.base         = region_base;
-  assign region.window       = region_window;
-  assign region.skip         = region_skip;
-  assign region.burst        = region_burst;
-  assign ring.ready          = ring_ready;
-  assign ring.data           = ring_data;
-  assign ring.data_next      = ring_data_next;
-  assign estimate.rd_carrier = '0;
-  assign estimate.take       = take;
+  assign cfg.cfg               = settings;
+  assign cfg.bank_valid        = '0;
+  assign cfg.bank_first        = '{default: '0};
+  assign region.valid          = region_valid;
+  assign region.carrier        = region_carrier;
+  assign region.base           = region_base;
+  assign region.window         = region_window;
+  assign region.skip           = region_skip;
+  assign region.burst          = region_burst;
+  assign ring.ready            = ring_ready;
+  assign ring.data             = ring_data;
+  assign ring.data_next        = ring_data_next;
+  assign estimate.rd_carrier   = '0;
+  assign estimate.take         = take;
   assign estimate.take_carrier = take_carrier;
 
   oc_demod_uw dut (
@@ -87,7 +87,7 @@ module oc_demod_uw_fv
   // ---------------------------------------------------------------------------
   // Assumptions
   // ---------------------------------------------------------------------------
-  logic   region_waiting;
+  logic                  region_waiting;
   logic   [CarrierW-1:0] waiting_carrier;
   logic   [  CountW-1:0] waiting_base;
   logic   [ WindowW-1:0] waiting_window;
@@ -106,7 +106,8 @@ module oc_demod_uw_fv
   always_comb begin
     if (rst_n) begin
       if (region_waiting) begin
-        m_region_held : assume (region_valid && region_carrier == waiting_carrier &&
+        m_region_held :
+        assume (region_valid && region_carrier == waiting_carrier &&
                                 region_base == waiting_base && region_window == waiting_window &&
                                 region_skip == waiting_skip && region_burst == waiting_burst);
       end
@@ -165,7 +166,8 @@ module oc_demod_uw_fv
         l_hold_range : assert (dut.hold_window <= WindowW'(WindowMax));
       end
       if (dut.front_active) begin
-        l_front_range : assert (dut.front_index <= dut.front_last &&
+        l_front_range :
+        assert (dut.front_index <= dut.front_last &&
                                 dut.front_window <= WindowW'(WindowMax) &&
                                 dut.front_last == IndexW'(BaseRequests - 1) +
                                 IndexW'(dut.front_window));
@@ -173,19 +175,26 @@ module oc_demod_uw_fv
           l_front_after_final : assert (FinalW'(dut.front_index) < since_final);
         end
       end
-      l_final_tag_0 : assert ((dut.tag_valid[0] && dut.tag_final[0]) == (since_final == FinalW'(1)));
-      l_final_tag_1 : assert ((dut.tag_valid[1] && dut.tag_final[1]) == (since_final == FinalW'(2)));
-      l_final_response : assert ((dut.u_corr.response_valid && dut.u_corr.response_tag.final_beat) ==
+      l_final_tag_0 :
+      assert ((dut.tag_valid[0] && dut.tag_final[0]) == (since_final == FinalW'(1)));
+      l_final_tag_1 :
+      assert ((dut.tag_valid[1] && dut.tag_final[1]) == (since_final == FinalW'(2)));
+      l_final_response :
+      assert ((dut.u_corr.response_valid && dut.u_corr.response_tag.final_beat) ==
                                  (since_final == FinalW'(3)));
-      l_final_square : assert ((dut.u_corr.square_valid && dut.u_corr.square_tag.final_beat) ==
+      l_final_square :
+      assert ((dut.u_corr.square_valid && dut.u_corr.square_tag.final_beat) ==
                                (since_final == FinalW'(4)));
-      l_final_power : assert ((dut.u_corr.power_valid && dut.u_corr.power_tag.final_beat) ==
+      l_final_power :
+      assert ((dut.u_corr.power_valid && dut.u_corr.power_tag.final_beat) ==
                               (since_final == FinalW'(5)));
-      l_final_term : assert ((dut.u_corr.term_valid && dut.u_corr.term_tag.final_beat) ==
+      l_final_term :
+      assert ((dut.u_corr.term_valid && dut.u_corr.term_tag.final_beat) ==
                              (since_final == FinalW'(6)));
       l_final_load : assert (dut.load == (since_final == FinalW'(ReadToScan - 1)));
       if (dut.u_scan.emitting) begin
-        l_scan_left : assert (dut.u_scan.emit_position <= dut.u_scan.emit_last &&
+        l_scan_left :
+        assert (dut.u_scan.emit_position <= dut.u_scan.emit_last &&
                               dut.u_scan.emit_last <= CandidateW'(4 * WindowMax) &&
                               ScanLeftW'(dut.u_scan.emit_last - dut.u_scan.emit_position) +
                               ScanLeftW'(ReadToScan) == dut.scan_left);
@@ -193,7 +202,8 @@ module oc_demod_uw_fv
         l_scan_idle : assert (dut.scan_left < ScanLeftW'(ReadToScan));
       end
       if (since_final != '0 && since_final <= FinalW'(ReadToScan - 1)) begin
-        l_final_flight : assert (!dut.u_scan.emitting &&
+        l_final_flight :
+        assert (!dut.u_scan.emitting &&
                                  dut.scan_left <= ScanLeftW'(ReadToScan) - ScanLeftW'(since_final));
       end
     end

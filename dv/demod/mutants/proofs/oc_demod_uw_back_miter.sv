@@ -107,28 +107,32 @@ module oc_demod_uw_back_miter
   // The reset control state is the same in both copies
   always_comb begin
     if (rst_n) begin
-      l_valids : assert ({gold.hold_delay, gold.step, gold.early_push, gold.length_valid,
+      l_valids :
+      assert ({gold.hold_delay, gold.step, gold.early_push, gold.length_valid,
                           gold.mantissa_valid, gold.table_valid, gold.product_valid,
                           gold.gain_valid} == {mutant.hold_delay, mutant.step,
                           mutant.early_push, mutant.length_valid, mutant.mantissa_valid,
                           mutant.table_valid, mutant.product_valid, mutant.gain_valid});
-      l_log_valids : assert ({gold.u_log.lead_valid, gold.u_log.part_valid,
+      l_log_valids :
+      assert ({gold.u_log.lead_valid, gold.u_log.part_valid,
                               gold.u_log.out_valid} == {mutant.u_log.lead_valid,
                               mutant.u_log.part_valid, mutant.u_log.out_valid});
-      l_cordic_span : assert ({gold.u_cordic.g_normalize.span_valid,
+      l_cordic_span :
+      assert ({gold.u_cordic.g_normalize.span_valid,
                                gold.u_cordic.g_normalize.shift_valid} ==
                               {mutant.u_cordic.g_normalize.span_valid,
                                mutant.u_cordic.g_normalize.shift_valid});
       if (gold.u_cordic.g_normalize.span_valid) begin
-        l_span_tag : assert (gold.u_cordic.g_normalize.span_tag ==
-                             mutant.u_cordic.g_normalize.span_tag);
+        l_span_tag :
+        assert (gold.u_cordic.g_normalize.span_tag == mutant.u_cordic.g_normalize.span_tag);
       end
       if (gold.u_cordic.g_normalize.shift_valid) begin
-        l_shift_tag : assert (gold.u_cordic.g_normalize.shift_tag ==
-                              mutant.u_cordic.g_normalize.shift_tag);
+        l_shift_tag :
+        assert (gold.u_cordic.g_normalize.shift_tag == mutant.u_cordic.g_normalize.shift_tag);
       end
       l_div_valids : assert (gold.u_div.valid == mutant.u_div.valid);
-      l_early_state : assert ({gold.u_early.write_ptr, gold.u_early.read_ptr,
+      l_early_state :
+      assert ({gold.u_early.write_ptr, gold.u_early.read_ptr,
                                gold.u_early.count} == {mutant.u_early.write_ptr,
                                mutant.u_early.read_ptr, mutant.u_early.count});
     end
@@ -145,11 +149,11 @@ module oc_demod_uw_back_miter
   for (genvar stage = 0; stage <= CordicStages; stage++) begin : g_cordic
     always_comb begin
       if (rst_n) begin
-        l_cordic_valid : assert (gold.u_cordic.stage_valid[stage] ==
-                                 mutant.u_cordic.stage_valid[stage]);
+        l_cordic_valid :
+        assert (gold.u_cordic.stage_valid[stage] == mutant.u_cordic.stage_valid[stage]);
         if (gold.u_cordic.stage_valid[stage]) begin
-          l_cordic_tag : assert (gold.u_cordic.stage_tag[stage] ==
-                                 mutant.u_cordic.stage_tag[stage]);
+          l_cordic_tag :
+          assert (gold.u_cordic.stage_tag[stage] == mutant.u_cordic.stage_tag[stage]);
         end
       end
     end

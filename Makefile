@@ -258,20 +258,12 @@ FORMAL_PROOFS := oc_cmd:safety oc_cmd:bound oc_cmd:cover \
                  oc_demod_out:groups oc_demod_out:llrs oc_demod_out:cover \
                  oc_demod_ring:order oc_demod_ring:cover \
                  oc_demod_region_queue:order oc_demod_region_queue:cover \
-                 oc_demod_uw:spacing
+                 oc_demod_uw:spacing oc_demod_uw:cover
 
-# The UW engine's cover reaches its point only at depth 86 and then reads a
-# long witness back from the solver, about nine minutes in all, so it runs in
-# formal-long outside CI.
-FORMAL_LONG := oc_demod_uw:cover
-
-.PHONY: formal formal-long
+.PHONY: formal
 
 formal:
 	@FORMAL_BUILD=$(FORMAL_BUILD) JOBS=$(JOBS) formal/run.sh $(FORMAL_PROOFS)
-
-formal-long:
-	@FORMAL_BUILD=$(FORMAL_BUILD) JOBS=$(JOBS) formal/run.sh $(FORMAL_LONG)
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -17,6 +17,9 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+# shellcheck source=dv/mutants/row.sh
+. dv/mutants/row.sh
+
 [ $# -eq 2 ] || {
   echo "usage: $0 FOLDER ID" >&2
   exit 2
@@ -25,14 +28,11 @@ folder=${1%/}
 id=$2
 work=build/${folder#dv/}/equiv/$id
 
-row=$(grep -P "^$id\t" "$folder/table.tsv") || {
+read_row "$folder" "$id" || {
   echo "equiv: no row $id in $folder/table.tsv" >&2
   exit 1
 }
-IFS=$'\t' read -r _ _ _ file line old new _ <<<"$row"
-
-actual=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-[ "$actual" = "$old" ] || {
+holds_line "$file" "$line" "$old" || {
   echo "equiv: $file:$line no longer holds the drawn text" >&2
   exit 1
 }
@@ -53,9 +53,7 @@ done
 # Gold and gate lists, the gate with a mutated copy of the file
 rm -rf "$work"
 mkdir -p "$work/gate"
-awk -v number="$line" -v text="$new" \
-  'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
-  "$file" >"$work/gate/$(basename "$file")"
+mutate_line "$file" "$line" "$new" >"$work/gate/$(basename "$file")"
 sed 's/#.*//' "$list" | grep -v '^\s*$' | sed "s|^|$PWD/|" >"$work/gold.f"
 sed "s|^$PWD/$file\$|$PWD/$work/gate/$(basename "$file")|" "$work/gold.f" >"$work/gate.f"
 if cmp -s "$work/gold.f" "$work/gate.f"; then

@@ -12,6 +12,9 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+# shellcheck source=dv/mutants/row.sh
+. dv/mutants/row.sh
+
 [ $# -ge 2 ] || {
   echo "usage: $0 FOLDER ID [TASK...]" >&2
   exit 2
@@ -26,14 +29,11 @@ work=build/${folder#dv/}/prove/$id
   echo "prove: no $config" >&2
   exit 1
 }
-row=$(grep -P "^$id\t" "$folder/table.tsv") || {
+read_row "$folder" "$id" || {
   echo "prove: no row $id in $folder/table.tsv" >&2
   exit 1
 }
-IFS=$'\t' read -r _ _ _ file line old new _ <<<"$row"
-
-actual=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
-[ "$actual" = "$old" ] || {
+holds_line "$file" "$line" "$old" || {
   echo "prove: $file:$line no longer holds the drawn text" >&2
   exit 1
 }
@@ -43,9 +43,7 @@ module=$(sed -n -E 's/^module ([A-Za-z0-9_]+).*/\1/p' "$file" | head -n 1)
 rm -rf "$work"
 mkdir -p "$work"
 copy=$PWD/$work/${module}_mutant.sv
-awk -v number="$line" -v text="$new" \
-  'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
-  "$file" | sed -E "s/^module $module\b/module ${module}_mutant/" >"$copy"
+mutate_line "$file" "$line" "$new" | sed -E "s/^module $module\b/module ${module}_mutant/" >"$copy"
 if ! grep -q "^module ${module}_mutant\b" "$copy" || cmp -s "$file" "$copy"; then
   echo "prove: the mutated copy of $file was not made" >&2
   exit 1

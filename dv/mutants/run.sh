@@ -20,6 +20,8 @@ jobs=${JOBS:-$(nproc)}
 
 # shellcheck source=dv/template.sh
 . dv/template.sh
+# shellcheck source=dv/mutants/row.sh
+. dv/mutants/row.sh
 
 # A block's work folder
 work_of() {
@@ -32,7 +34,7 @@ work_of() {
 # Writes one line to its folder's result file: a verdict word and the message.
 run_mutant() {
   local folder=$1 id=$2 unit=$3 kind=$4 file=$5 line=$6 old=$7 new=$8 test=$9
-  local dir reason actual list top seed args status
+  local dir reason list top seed args status
   dir=$(work_of "$folder")/$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -44,14 +46,11 @@ run_mutant() {
   # Copy and apply; a baseline row names no file and runs the clean design
   cp -r rtl dv Makefile tools lint "$dir"/
   if [ "$file" != - ]; then
-    actual=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//')
-    if [ "$actual" != "$old" ]; then
+    if ! holds_line "$dir/$file" "$line" "$old"; then
       echo "broken $id $unit: line $file:$line no longer holds the drawn text" >"$dir.result"
       return
     fi
-    awk -v number="$line" -v text="$new" \
-      'NR == number { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) text; next } { print }' \
-      "$file" >"$dir/$file"
+    mutate_line "$file" "$line" "$new" >"$dir/$file"
   fi
 
   # Test: list:top:seed:args. A list under build/ is made in the copy, and
@@ -82,7 +81,7 @@ run_mutant() {
     echo "killed $id $unit $kind: killed" >"$dir.result"
   fi
 }
-export -f expand work_of run_mutant
+export -f expand work_of holds_line mutate_line run_mutant
 
 # -----------------------------------------------------------------------------
 # Rows

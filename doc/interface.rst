@@ -121,7 +121,9 @@ The registers are 32 bits wide at the byte addresses below. Bits not listed
 read as zero and are ignored on write. A read of an unmapped or misaligned
 address, or a write to an unmapped, misaligned or read-only address, returns
 SLVERR and has no effect. A read of CMD_PUSH returns 0 with OKAY. ``irq`` and
-the status bits follow the events that set them by one cycle.
+the status bits follow the events that set them by one cycle. A hub sync that
+disagrees shows in IRQ_STATUS and on ``irq`` within four cycles, and a write to
+IRQ_STATUS or IRQ_ENABLE acts on ``irq`` within three cycles of its handshake.
 
 ======= ============== ===== ===========================================================
 Address Name           Type  Description
@@ -156,7 +158,8 @@ register unchanged. The sequencer uses ``min(MIN_LEAD, LEAD)`` as the late
 limit. A ``hyst_n`` of 0 acts as 1. The configuration registers may be written
 at any time. LEAD, MIN_LEAD and DEADLINE take effect at the next decision of
 the sequencer that reads them, and the other fields at the next report or scan
-that uses them.
+that uses them. A margin or RBDC_TIMEOUT written during a scan applies to the
+terminals scanned after the write, so that plan can use both values.
 
 4.2 Status
 ----------
@@ -229,12 +232,19 @@ Index Name                 Counts
 
 Software writes the arguments to CMD_ARG0 and CMD_ARG1 and then writes the
 opcode and a tag to CMD_PUSH, which pushes the command into a 16-entry queue.
-Commands execute in order and each produces one response with the same tag
-and opcode. Every accepted command reserves its response entry, so execution
-never waits for software. CMD_FREE is 16 minus the commands queued or
-executing minus the responses not yet read. A push while CMD_FREE is 0 returns
-SLVERR, is dropped, sets CMD_OVERFLOW and is counted. Reading RESP while no
-response waits returns 0 and pops nothing.
+Commands execute in order and each produces one response with the same tag and
+opcode. Every accepted command reserves its response entry, so execution never
+waits for software. CMD_FREE is 16 minus the commands queued or executing minus
+the responses not yet read. A push while CMD_FREE is 0 returns SLVERR, is
+dropped, sets CMD_OVERFLOW and is counted. Reading RESP while no response waits
+returns 0 and pops nothing. A push whose write handshake comes in the same
+cycle as the read handshake of the RESP read that frees an entry is refused,
+and one a cycle later is taken.
+
+A command is answered within 32 cycles of the later of its push and the answer
+of the command ahead of it, except that a LOGON or LOGOFF waits for the sweep
+and the hold (sections 5.4 and 7.2) and is answered within 8 cycles of its
+store cycle.
 
 5.2 Opcodes
 -----------
@@ -323,11 +333,12 @@ Bits    Field     Meaning
 ======= ========= ==============================================================
 
 An RBDC message replaces the terminal's request with its rate and stamps it
-with ``current_sf``. A VBDC message adds its bytes to the backlog; the sum is
-clipped at VBDC_LIMIT and the clipped bytes are counted. An ESN0 message
-updates the Es/N0 state (section 8.1). A message of another type, for a tid
-that is out of range, absent or leaving, or an ESN0 message with a class above
-5, is dropped and counted in INGEST_DROPPED.
+with ``current_sf``. A message taken within three cycles after the tick that
+starts a superframe may be stamped with either superframe. A VBDC message adds
+its bytes to the backlog; the sum is clipped at VBDC_LIMIT and the clipped
+bytes are counted. An ESN0 message updates the Es/N0 state (section 8.1). A
+message of another type, for a tid that is out of range, absent or leaving, or
+an ESN0 message with a class above 5, is dropped and counted in INGEST_DROPPED.
 
 ``s_ingest_tready`` is low during reset, during the store sweep after reset
 (until STATUS.init_done), and during the hold of each plan (section 7.2). It is
@@ -358,11 +369,12 @@ start (the value at its start is used), or when ``P`` comes to lie before
 ``current_sf + min_lead``, whichever is first. A plan whose deadline passes
 before its FCA pass ends is aborted. The CRA pass always runs to its end, and
 the plan is then finished in its CRA-only form: it holds exactly the bursts of
-category CRA, DEADLINE is raised and PLANS_CRA_ONLY counts it. The
-per-group pointers and round-robin state of section 8.4 return to their values
-at the plan's start. LAST_PLAN_CYCLES holds the cycles from a plan's start to
-its end, and the target of the specification is 800,000 cycles for 8,192
-terminals and 4,096 slots.
+category CRA, DEADLINE is raised and PLANS_CRA_ONLY counts it. Bursts counted
+as unplaced before the abort stay counted. The per-group pointers and
+round-robin state of section 8.4 return to their values at the plan's start.
+LAST_PLAN_CYCLES holds the cycles from a plan's start to its end, and the
+target of the specification is 800,000 cycles for 8,192 terminals and 4,096
+slots.
 
 7.2 Snapshot and Hold
 ---------------------
@@ -370,7 +382,9 @@ terminals and 4,096 slots.
 A plan is computed from one snapshot of the terminals and tables, taken in a
 single scan. Every command pushed before the start cycle and every ingest
 message accepted before it is part of the snapshot, and later ones belong to
-the next plan. A push accepted in the start cycle itself counts as later.
+the next plan. A command counts as pushed in the cycle after its write address
+and data have both been taken, so one whose handshake completes in the cycle
+before the start cycle belongs to the next plan.
 
 From the start cycle until the scan ends, ``s_ingest_tready`` is low and
 STATUS.hold is set. The block first executes the commands that were queued
@@ -400,17 +414,17 @@ to class 0 by subtracting the offset of class ``k``, saturated to 12 bits.
 
 ``S`` is kept as an accumulator ``acc`` with ``a`` (MCS_CONFIG smoothing shift)
 extra fraction bits. The first report after logon sets ``acc = R << a``, and
-every later report sets ``acc = acc + R - (acc >>> a)``. ``S`` is
-``acc >>> a`` (arithmetic shift). A steady report therefore gives exactly that
-value of ``S`` from above or below.
+every later report sets ``acc = acc + R - (acc >>> a)``. ``S`` is ``acc >>> a``
+(arithmetic shift), saturated to 12 bits. A steady report therefore gives
+exactly that value of ``S`` from above or below.
 
 After each update of ``S``, when ``S`` is not above ``H``, ``H`` becomes ``S``
 at once and the run of good reports ends. Otherwise the run count is
 incremented and the run minimum becomes the smaller of itself and ``S`` (the
-first report of a run sets it to ``S``). When the run count reaches
+first report of a run sets it to ``S``). When the run count reaches or passes
 ``hyst_n``, ``H`` becomes the run minimum and a new run begins. ``H`` thus
-rises only to a level that every report of the run supported. At logon ``H``
-is ESN0_INIT and no run is open.
+rises only to a level that every report of the run supported. At logon ``H`` is
+ESN0_INIT and no run is open.
 
 8.2 MODCOD and Class Decision
 -----------------------------
@@ -429,7 +443,9 @@ A present terminal with no usable class is served in the highest class from
 its class_min up that has an enabled carrier, with the MODCOD of non-zero
 payload and lowest requirement (ties to the lower index), and is counted in
 NO_USABLE_CLASS. That class is then its only usable class. When no such class
-or MODCOD exists, the terminal is counted and gets no bursts.
+or MODCOD exists, the terminal is counted and gets no bursts. Its
+``n_cra`` and ``n_rbdc`` are 0, and it stays in its ALL list and, with a
+backlog, in its VBDC list.
 
 With ``p`` the payload of the preferred class's MODCOD, a terminal asks for
 ``n_cra = min(255, ceil(64 x CRA / (25 x p)))`` CRA bursts, and while its RBDC
@@ -441,9 +457,11 @@ where the rates are in kbit/s. VBDC demand is the settled backlog in bytes.
 
 A plan grants capacity in the passes below, in this order. Group totals count
 every burst of the group's terminals in the plan, CRA included, and CRA is
-never capped. Each group keeps three circular lists in ascending tid order:
-RBDC (terminals with ``n_rbdc > 0``), VBDC (terminals with a backlog) and ALL
-(present terminals).
+never capped. A guarantee is met only from the slots that the CRA pass leaves,
+so every guarantee is met only while the CRA of all groups and the guarantees
+fit in the enabled slots. Each group keeps three circular lists in ascending
+tid order: RBDC (terminals with ``n_rbdc > 0``), VBDC (terminals with a
+backlog) and ALL (present terminals).
 
 ======================= ==================================== ================================ ===================
 Pass                    Visits                               Limit per group                  Grant per visit
@@ -478,13 +496,13 @@ search. FCA_MAX is taken at the start of the computation.
 8.4 Round Robin
 ---------------
 
-A list is walked from its cursor. At plan start the cursor of each of a
-group's lists is the first member whose tid is at or after the group's
-persistent pointer for that list. A cursor carries over from the guarantee
-pass to the weighted pass of the same list. When a plan finishes complete,
-each pointer becomes the tid of the member that the walk moved to after the
-last member granted a burst from that list, and stays unchanged when none
-was.
+A list is walked from its cursor. At plan start the cursor of each of a group's
+lists is the first member whose tid is at or after the group's persistent
+pointer for that list. A cursor carries over from the guarantee pass to the
+weighted pass of the same list. When a plan finishes complete, each pointer
+becomes the tid of the member that the walk moved to after the last member
+granted a burst from that list (that member itself when its grant emptied the
+list), and stays unchanged when none was.
 
 A guarantee pass serves groups 0 to 31 in turn, and each group until its total
 reaches ``min(guarantee, cap)`` or its list is empty. A guarantee pass goes on
@@ -492,14 +510,16 @@ when every class is full, and each member it visits then counts one unplaced
 burst and is unlinked.
 
 A weighted pass runs rounds over the groups. It starts each plan at its own
-persistent start group. In a round, each group with weight above 0, a
-non-empty list and a total below its cap has its deficit raised by its weight
-and is then visited while its deficit is at least 1, its list is not empty and
-its total is below its cap. A visit that places a burst costs one unit of
-deficit and a visit that places nothing costs none. A deficit is cleared when
-its list empties, in the guarantee pass of that list as well as in the
-weighted pass. A deficit is a 16-bit count that saturates at 65,535. The pass ends when no group can be served, when every class
-has no free slot, or after a full round that neither places nor unlinks
+persistent start group. In a round, each group with weight above 0, a non-empty
+list and a total below its cap has its deficit raised by its weight and is then
+visited while its deficit is at least 1, its list is not empty and its total is
+below its cap. A visit that places a burst costs one unit of deficit and a
+visit that places nothing costs none. A deficit is cleared when its list
+empties, in the guarantee pass of that list as well as in the weighted pass. A
+list that is empty from the plan's start keeps its deficit. A deficit is a
+16-bit count that saturates at 65,535. The pass ends when no group can be
+served, when every class has no free slot (checked before each visit and before
+a deficit is raised), or after a full round that neither places nor unlinks
 anything. The start group of the next plan's pass is then the group after the
 last group visited, and the deficits are kept. A group with weight 0 takes no
 part in the weighted and FCA passes. The start groups and deficits of an
@@ -676,9 +696,14 @@ The outcomes below hold wherever two activities meet on one piece of state.
 ====================================================== ==========================================================
 Case                                                   Outcome
 ====================================================== ==========================================================
-Ingest or a command before a plan's start cycle        In that plan's snapshot
-Ingest or a command in or after the start cycle        In the next plan's snapshot
-Commit pushed in the start cycle of plan ``P``         Checked against ``P + 1``; a target of ``P`` is COMMIT_LATE
+Ingest before a plan's start cycle                     In that plan's snapshot
+Ingest in or after the start cycle                     In the next plan's snapshot
+Command whose handshake completes two or more cycles   In that plan's snapshot
+before the start cycle
+Command whose handshake completes in the cycle before  In the next plan's snapshot
+the start cycle, or later
+Commit whose handshake completes in the cycle before   Checked against ``P + 1``; a target of ``P`` is COMMIT_LATE
+the start cycle of plan ``P``, or in it
 LOGON or LOGOFF during the hold                        Waits until the hold ends, then executes in order
 Other commands during the hold                         Execute after the drain, before the scan ends
 Logoff while a plan computes                           Terminal stays in that plan and leaves at the next scan

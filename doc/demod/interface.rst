@@ -56,8 +56,8 @@ m_report_tready     in     1     Report ready
 irq                 out    1     Interrupt, active high, level
 =================== ====== ===== ===============================================
 
-The AXI4-Lite port handles one write and one read at a time, behaves as the
-scheduler's port does, and answers SLVERR where section 4 says so.
+The AXI4-Lite port handles one write and one read at a time, handshakes as
+the scheduler's port does, and answers SLVERR where section 4 says so.
 
 3 Time Base and Bursts
 ======================
@@ -131,15 +131,15 @@ Address Name           Type  Content
 0x140   BANK1_MODCOD   RW    16 words, the same for bank 1
 ======= ============== ===== ===============================================================
 
-A write to BANKb_EPOCH or BANKb_MODCOD while bank b is referenced (section
-8.2) is refused: it gets SLVERR, changes nothing and counts in
-BANK_REFUSED. A write takes effect in the cycle after it has been taken, and
-a list header or window start in that cycle or later sees the new value.
-WINDOW is latched at each window start. UW0 to UW3, PILOT, THRESHOLD and
-LOOP_GAIN are read when they are used, so software must change them only
-while no burst is in flight. MODCOD entries are protected by the references
-of section 8.2. When a list beat and a sample beat are taken in the same
-cycle, their order is free.
+A write to BANKb_EPOCH or BANKb_MODCOD while bank b is referenced (section 8.2)
+is refused: it gets SLVERR, changes nothing and counts in BANK_REFUSED. A write
+to a read-only register has no effect and gets OKAY. A write takes effect in
+the cycle after it has been taken, and a list header or window start in that
+cycle or later sees the new value. WINDOW is latched at each window start. UW0
+to UW3, PILOT, THRESHOLD and LOOP_GAIN are read when they are used, so software
+must change them only while no burst is in flight. MODCOD entries are protected
+by the references of section 8.2. When a list beat and a sample beat are taken
+in the same cycle, their order is free.
 
 4.2 Status
 ----------
@@ -289,13 +289,15 @@ treated as below, in this order.
    (section 7). A beat that finds the ring full ends the window with status
    OVERRUN. The rest of that window is not stored.
 
-A beat dropped by rule 1 or 2 is not the previous beat of rule 3. A burst
-whose window ends early keeps the LLRs of the data symbols whose
-interpolation taps (section 7.4) all lie in beats stored before the end. If
-the window ends before the last beat of the UW region (offset 79 + W), the
-UW is not searched and the burst has no LLR beats. When it ends after that
-beat but before the UW decision, the trailer carries GAP or OVERRUN, or
-MISSED when the UW is not detected, whichever the block finds first.
+A beat dropped by rule 1 or 2 is not the previous beat of rule 3. A beat of a
+later superframe than an open window's ends that window with status GAP, as in
+rule 3, whether or not its carrier has a list for that superframe. A burst
+whose window ends early keeps the LLRs of the data symbols whose interpolation
+taps (section 7.4) all lie in beats stored before the end. If the window ends
+before the last beat of the UW region (offset 79 + W), the UW is not searched
+and the burst has no LLR beats. When it ends after that beat but before the UW
+decision, the trailer carries GAP or OVERRUN, or MISSED when the UW is not
+detected, whichever the block finds first.
 
 6 Formats
 =========
@@ -324,9 +326,10 @@ Bits    Field   Meaning
 32:14   symbol  Symbol index within the superframe
 ======= ======= =========================================
 
-The source keeps each carrier at its class rate and the sum at or below
-0.512 beats per cycle, with at most 2,200 beats in any 4,096 cycles and at
-most one beat per cycle.
+The source keeps each carrier at its class rate and the sum at or below 0.512
+beats per cycle, with at most 2,200 beats in any 4,096 cycles and at most one
+beat per cycle. A skipped symbol index takes no time, so the next beat of a
+carrier may carry any later index.
 
 6.2 Burst Lists
 ---------------
@@ -359,26 +362,27 @@ Bits  Field      Meaning
 The checks are listed below. Each failing list or record counts once in
 LIST_ERRORS and raises LIST_ERROR.
 
-=============================================================== ==========================================
-Rule                                                            Result when broken
-=============================================================== ==========================================
-The first beat of a list is a header with class at most 5      Beats up to TLAST dropped
-The list's superframe is not behind ``cur``                     List dropped
-Its carrier is above every carrier already taken for that sf    List dropped
-Its epoch equals that of the lists already taken for that sf    List dropped
-Base + 320 / 2^class is at most 4,096                           List dropped
-Record count matches the beats up to TLAST, kinds are right     Beats after the fault up to TLAST dropped,
-                                                                the records before it are kept
-Start below 320 and a multiple of 2^class                       Record dropped
-Start above the last record taken from the list                 Record dropped
-=============================================================== ==========================================
+================================================================ ==========================================
+Rule                                                             Result when broken
+================================================================ ==========================================
+The first beat of a list is a header with class at most 5        Beats up to TLAST dropped
+The list's superframe is not behind ``cur``                      List dropped
+Its carrier is above every carrier already taken for that sf     List dropped
+Its epoch equals that of the lists already taken for that sf     List dropped
+Base + 320 / 2^class is at most 4,096                            List dropped
+Record count matches the beats up to TLAST, kinds are right      Beats after the fault up to TLAST dropped,
+                                                                 the records before it are kept
+Start below 320 and a multiple of 2^class                        Record dropped
+Start above the last record taken from the list                  Record dropped
+================================================================ ==========================================
 
 ``s_list_tready`` is low in reset, while the list's superframe is 18 or more
-ahead of ``cur``, while no bank is free for a new superframe (a bank is
-freed when its close has finished, within 4,400 cycles of the beat that moved
-``cur``), and for at most 320 / 2^class cycles per list while slots without a
-record are written. A list for a superframe up to 17 ahead of ``cur`` is
-therefore never held longer than that.
+ahead of ``cur``, while no bank is free for a new superframe (a bank is freed
+when its close has finished, within 4,400 cycles of the beat that moved
+``cur``), and, while slots without a record are written, for at most 320 /
+2^class cycles per list, summed over the lists of a superframe, since a list
+can wait for the empty slots of the lists before it. A list for a superframe up
+to 17 ahead of ``cur`` is therefore held no longer than that sum.
 
 6.3 Burst Output
 ----------------
@@ -406,8 +410,8 @@ Bits    Field      Meaning
 8:1     epoch      Epoch of the list
 ======= ========== ===========================================
 
-The second header beat is laid out as below. Its fields are 0 for a burst
-that was not searched.
+The second header beat is laid out as below. Its fields other than kind and
+class are 0 for a burst that was not searched.
 
 ======= ========== ==========================================================
 Bits    Field      Meaning
@@ -592,7 +596,7 @@ e = L - 7 + h3. When m3 is 0, g is 128 and e is 0. The gain table holds
 with K the CORDIC gain of 7.7 (G[0] is 38,156). C_3 is taken at the
 candidate, up to a quarter symbol off the burst's timing, where the pulse is
 lower than at its peak, so the gain is scaled by the raised-cosine pulse at
-|mu| / 32 symbol, in 1/1024:
+``|mu|`` / 32 symbol, in 1/1024:
 
 .. code-block:: text
 
@@ -714,7 +718,7 @@ the leading one (x shifted left first when L < 6):
 ----------
 
 The CORDIC takes x and y of 16 bits signed. Wider values are normalized
-first: h = max(0, bitlen(max(|x|, |y|)) - 15), x = x >>> h, y = y >>> h.
+first: ``h = max(0, bitlen(max(|x|, |y|)) - 15)``, x = x >>> h, y = y >>> h.
 Then, with z an angle in 2^-16 cycles and 19-bit x and y:
 
 .. code-block:: text

@@ -27,7 +27,8 @@ module oc_alloc
     PhaseScan,
     PhaseCra,
     PhasePasses,
-    PhaseFinish
+    PhaseFinish,
+    PhaseWait
   } phase_e;
 
   phase_e phase;
@@ -40,6 +41,9 @@ module oc_alloc
   logic prev_valid;
   sf_t prev_target;
   logic prev_cra_only;
+  logic finish_parity;
+  logic decision_known;
+  logic prev_emitted;
   logic settle_enable;
   logic seed_enable;
   logic seed_from_cra;
@@ -52,7 +56,8 @@ module oc_alloc
   logic commit;
   burst_count_t fca_max;
 
-  assign scan_start = (phase == PhaseIdle) && plan.compute;
+  assign scan_start = decision_known &&
+      (((phase == PhaseIdle) && plan.compute) || (phase == PhaseWait));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,18 +80,29 @@ module oc_alloc
         abort_seen <= 1'b1;
       end
 
+      // Settlement needs a previous plan that completed and that oc_out
+      // emitted, and seeding one whose target came just before. Reset
+      // forgets the previous plan.
+      if (scan_start) begin
+        settle_enable <= prev_valid && !prev_cra_only && prev_emitted;
+      end
+
       case (phase)
-        // Settlement needs a previous plan that completed, and seeding one
-        // whose target came just before. Reset forgets the previous plan.
         PhaseIdle: begin
           if (plan.compute) begin
-            phase         <= PhaseScan;
+            phase         <= decision_known ? PhaseScan : PhaseWait;
             target        <= plan.target;
             abort_seen    <= plan.abort;
-            settle_enable <= prev_valid && !prev_cra_only;
             seed_enable   <= prev_valid && (plan.target == prev_target + 1'b1);
             seed_from_cra <= prev_cra_only;
             fca_max       <= tables.cfg.fca_max;
+          end
+        end
+
+        // The scan waits until oc_out has decided the previous plan
+        PhaseWait: begin
+          if (decision_known) begin
+            phase <= PhaseScan;
           end
         end
 
@@ -124,6 +140,30 @@ module oc_alloc
 
         default: phase <= PhaseIdle;
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision on the previous plan
+  // ---------------------------------------------------------------------------
+  // oc_out toggles decision_parity at every plan it decides, and
+  // finish_parity toggles at every plan finished here, so the two agree once
+  // the previous plan is decided. The flag is cleared at the finish, so that
+  // the agreement left from the plan before is not taken while the hand-off
+  // is still on its way to oc_out.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_parity  <= 1'b0;
+      decision_known <= 1'b1;
+      prev_emitted   <= 1'b0;
+    end else begin
+      prev_emitted <= plan.decision_emitted;
+      if (phase == PhaseFinish) begin
+        finish_parity  <= !finish_parity;
+        decision_known <= 1'b0;
+      end else begin
+        decision_known <= !prev_valid || (plan.decision_parity == finish_parity);
+      end
     end
   end
 

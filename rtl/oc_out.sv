@@ -437,4 +437,25 @@ module oc_out
   assign events.vbdc_dropped = dropped_q;
   assign events.vbdc_bytes   = CountW'(vbdc_q);
 
+  // ---------------------------------------------------------------------------
+  // Decisions for the allocator
+  // ---------------------------------------------------------------------------
+  // Plans are decided in hand-off order, so the parity of the decisions taken
+  // tells the allocator whether the last plan it finished has been decided.
+  logic decision_parity_q;
+  logic decision_emitted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decision_parity_q  <= 1'b0;
+      decision_emitted_q <= 1'b0;
+    end else if (decide) begin
+      decision_parity_q  <= !decision_parity_q;
+      decision_emitted_q <= !decide_drop;
+    end
+  end
+
+  assign plan.decision_parity  = decision_parity_q;
+  assign plan.decision_emitted = decision_emitted_q;
+
 endmodule

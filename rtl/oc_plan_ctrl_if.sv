@@ -27,6 +27,10 @@ interface oc_plan_ctrl_if;
   logic                 ready_cra_only;
   logic [NumBanks-1:0]  bank_free;
 
+  // Emission decisions
+  logic decision_parity;
+  logic decision_emitted;
+
   modport seq(
       output start,
       output target,
@@ -66,7 +70,9 @@ interface oc_plan_ctrl_if;
       output cra_done,
       input  abort,
       output done,
-      output done_cra_only
+      output done_cra_only,
+      input  decision_parity,
+      input  decision_emitted
   );
 
   modport place(
@@ -83,6 +89,8 @@ interface oc_plan_ctrl_if;
       input  ready,
       input  ready_bank,
       input  ready_cra_only,
-      output bank_free
+      output bank_free,
+      output decision_parity,
+      output decision_emitted
   );
 endinterface

@@ -19,6 +19,8 @@ module oc_alloc_checker
     input logic abort,
     input logic done,
     input logic done_cra_only,
+    input logic decision_parity,
+    input logic decision_emitted,
 
     // Scan
     input logic      scan_req_valid,
@@ -163,6 +165,44 @@ module oc_alloc_checker
   a_pulses_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({scan_done, cra_done, done}))
   else $error("plan pulses overlap");
+
+  // ---------------------------------------------------------------------------
+  // Settlement after the emission decision
+  // ---------------------------------------------------------------------------
+  // The plan writer toggles decision_parity at every plan it decides, so it
+  // matches the parity of the finished plans once the last one is decided.
+  logic prev_valid;
+  logic prev_complete;
+  logic finish_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid    <= 1'b0;
+      prev_complete <= 1'b0;
+      finish_parity <= 1'b0;
+    end else if (done) begin
+      prev_valid    <= 1'b1;
+      prev_complete <= !done_cra_only;
+      finish_parity <= !finish_parity;
+    end
+  end
+
+  a_scan_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_req_valid && prev_valid |-> decision_parity == finish_parity)
+  else $error("scan request before the plan writer decided the previous plan");
+
+  a_settle_emitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_req_valid && scan_req.settle_bytes != '0 |-> prev_valid && prev_complete
+      && decision_emitted)
+  else $error("tid %0d settles %0d bytes of a plan that was not emitted complete",
+              $sampled(scan_req.tid), $sampled(scan_req.settle_bytes));
+
+  a_decided_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && prev_valid |-> decision_parity == finish_parity)
+  else $error("plan finished before the plan writer decided the one before it");
 
   // ---------------------------------------------------------------------------
   // Scan requests and demand records

@@ -32,7 +32,10 @@ module oc_out_checker
     input logic                 plan_dropped,
     input logic                 vbdc_granted,
     input logic                 vbdc_dropped,
-    input logic                 plan_emitted
+    input logic                 plan_emitted,
+    // Decisions for the allocator
+    input logic                 decision_parity,
+    input logic                 decision_emitted
 );
 
   plan_header_t plan_header;
@@ -213,5 +216,26 @@ module oc_out_checker
   a_vbdc_one_amount :
   assert property (@(posedge clk) disable iff (!rst_n) !(vbdc_granted && vbdc_dropped))
   else $error("%m: granted and dropped VBDC share one amount");
+
+  // The decision reaches the allocator in the cycle of its event
+  logic last_parity;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_parity <= 1'b0;
+    end else begin
+      last_parity <= decision_parity;
+    end
+  end
+
+  a_decision_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decision_parity != last_parity) == (plan_emitted || plan_dropped))
+  else $error("%m: decision parity and plan events disagree");
+
+  a_decision_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_emitted || plan_dropped |-> decision_emitted == plan_emitted)
+  else $error("%m: decision for the allocator differs from the plan event");
 
 endmodule

@@ -266,6 +266,7 @@ package oc_alloc_tb_pkg;
     bit                    prev_valid;
     sf_t                   prev_target;
     bit                    prev_cra_only;
+    bit                    prev_emitted;
     bit                    prev_edge_cra [];
     bit                    prev_edge_all [];
     int unsigned           prev_granted  [];
@@ -338,6 +339,7 @@ package oc_alloc_tb_pkg;
       prev_valid    = 0;
       prev_target   = '0;
       prev_cra_only = 0;
+      prev_emitted  = 0;
       foreach (pointer[l, g]) begin
         pointer[l][g] = 0;
         deficit[l][g] = 0;
@@ -345,9 +347,10 @@ package oc_alloc_tb_pkg;
       foreach (start_group[l]) start_group[l] = 0;
     endfunction
 
-    // VBDC bytes the scan must settle for a terminal
+    // VBDC bytes the scan must settle for a terminal. Only a complete plan
+    // that the plan writer emitted is settled.
     function int unsigned settle_bytes(int unsigned tid);
-      return (prev_valid && !prev_cra_only) ? prev_granted[tid] : 0;
+      return (prev_valid && !prev_cra_only && prev_emitted) ? prev_granted[tid] : 0;
     endfunction
 
     function bit is_member(int unsigned tid, int unsigned list);

@@ -112,6 +112,8 @@ module tb_oc_alloc
       .abort          (plan.abort),
       .done           (plan.done),
       .done_cra_only  (plan.done_cra_only),
+      .decision_parity(plan.decision_parity),
+      .decision_emitted(plan.decision_emitted),
       .scan_req_valid (scan.req_valid),
       .scan_req_ready (scan.req_ready),
       .scan_req       (scan.req),
@@ -209,6 +211,24 @@ module tb_oc_alloc
   bit              done_seen;
   bit              done_cra_only;
 
+  // Plan writer stand-in
+  typedef enum int {
+    DecideRandom,
+    DecideEmit,
+    DecideDrop
+  } decide_e;
+
+  decide_e         decide_mode       = DecideRandom;
+  int unsigned     decide_delay_min  = 1;
+  int unsigned     decide_delay_max  = 6;
+  int unsigned     drop_percent      = 25;
+  bit              decision_pending  = 1'b0;
+  bit              decision_emit;
+  longint unsigned decision_due;
+  longint unsigned decision_cycle;
+  int unsigned     decisions_late    = 0;
+  int unsigned     decisions_dropped = 0;
+
   // ---------------------------------------------------------------------------
   // Terminal store and MODCOD stand-in
   // ---------------------------------------------------------------------------
@@ -232,6 +252,10 @@ module tb_oc_alloc
         if ($isunknown(scan.req)) begin
           fail("scan request unknown");
         end else begin
+          if (decision_pending) begin
+            fail($sformatf("scan request for tid %0d before the previous plan was decided",
+                           scan.req.tid));
+          end
           if (scan.req.tid != tid_t'(expected_req_tid)) begin
             fail($sformatf("scan request tid %0d, expected %0d", scan.req.tid, expected_req_tid));
           end
@@ -498,6 +522,36 @@ module tb_oc_alloc
         done_cycle    = cycle;
         plan_active   = 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Plan writer stand-in
+  // ---------------------------------------------------------------------------
+  // Every finished plan is decided as emitted or dropped after a delay. The
+  // kind and delay are taken when the plan finishes, and a decision that
+  // comes after the next compute makes that scan wait.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plan.decision_parity  <= 1'b0;
+      plan.decision_emitted <= 1'b0;
+      decision_pending = 1'b0;
+    end else if (plan.done) begin
+      decision_pending = 1'b1;
+      decision_due     = cycle + 64'(pick(decide_delay_min, decide_delay_max));
+      case (decide_mode)
+        DecideEmit: decision_emit = 1'b1;
+        DecideDrop: decision_emit = 1'b0;
+        default:    decision_emit = !chance(drop_percent);
+      endcase
+    end else if (decision_pending && cycle >= decision_due) begin
+      plan.decision_parity  <= !plan.decision_parity;
+      plan.decision_emitted <= decision_emit;
+      model.prev_emitted = decision_emit;
+      decision_pending   = 1'b0;
+      decision_cycle     = cycle;
+      if (plan_active) decisions_late++;
+      if (!decision_emit) decisions_dropped++;
     end
   end
 
@@ -1216,10 +1270,17 @@ module tb_oc_alloc
   // ---------------------------------------------------------------------------
   // VBDC grants and settlement
   // ---------------------------------------------------------------------------
-  int unsigned settled_requests;
+  int unsigned     settled_requests;
+  longint unsigned first_request_cycle;
+  longint unsigned first_request_decision;
 
+  // The decision seen at the first request belongs to the plan before
   always @(posedge clk) begin
     if (scan.req_valid && scan.req_ready && scan.req.settle_bytes != '0) settled_requests++;
+    if (scan.req_valid && scan.req_ready && scan.req.tid == tid_t'(Terminals - 1)) begin
+      first_request_cycle    = cycle;
+      first_request_decision = decision_cycle;
+    end
   end
 
   task automatic case_vbdc(sf_t target);
@@ -1237,6 +1298,7 @@ module tb_oc_alloc
       demand.set(tid, tid % 5, 2, 0, 0, pick(1, 4000));
     end
     new_timelines();
+    decide_mode = DecideEmit;
     run_plan("VBDC grants", target);
     expect_true(model.granted_bytes != 0, "VBDC grants: nothing granted");
     settled_requests = 0;
@@ -1248,6 +1310,29 @@ module tb_oc_alloc
     settled_requests = 0;
     run_plan("VBDC settled again", target + 3);
     expect_true(settled_requests != 0, "VBDC settled again: no settlement");
+
+    // The next plan is dropped, and its decision comes long after the
+    // following compute
+    decide_mode      = DecideDrop;
+    decide_delay_min = 300;
+    decide_delay_max = 400;
+    settled_requests = 0;
+    run_plan("VBDC dropped later", target + 4);
+    expect_true(model.granted_bytes != 0, "VBDC dropped later: nothing granted");
+    expect_true(settled_requests != 0, "VBDC dropped later: no settlement");
+    decide_mode      = DecideEmit;
+    decide_delay_min = 1;
+    decide_delay_max = 6;
+    settled_requests = 0;
+    run_plan("VBDC after a drop, nothing settled", target + 5);
+    expect_true(settled_requests == 0, "VBDC after a drop: settlement of a dropped plan");
+    expect_true(first_request_decision > compute_cycle
+                && first_request_cycle > first_request_decision,
+                "VBDC after a drop: the scan did not wait for the late decision");
+    settled_requests = 0;
+    run_plan("VBDC after an emitted plan, settled", target + 6);
+    expect_true(settled_requests != 0, "VBDC after an emitted plan: no settlement");
+    decide_mode = DecideRandom;
     finish_case("VBDC", errors_before);
   endtask
 
@@ -1511,12 +1596,17 @@ module tb_oc_alloc
         random_tables(pick(50, 4096));
         demand.fill(chance(50) ? ProfilePasses : ProfileMixed);
         new_timelines();
+        decide_delay_max = chance(20) ? 200 : 6;
         abort_mode = chance(30) ? abort_e'(pick(1, 4)) : AbortNone;
         abort_pass = pass_e'(pick(int'(PassRbdcGuarantee), int'(PassFca)));
         target     = target + (chance(80) ? 24'd1 : sf_t'(pick(2, 5)));
         run_plan($sformatf("random plan %0d", plan_index), target, abort_mode, ResetNone,
                  abort_pass);
       end
+
+      decide_delay_max = 6;
+      if (decisions_late == 0) fail("no scan waited for the decision on the plan before it");
+      if (decisions_dropped == 0) fail("no plan was dropped by the plan writer stand-in");
 
       // Cycle counts
       measure_scan(target + 1);
@@ -1532,6 +1622,8 @@ module tb_oc_alloc
              unplaced_total[CatFca], cra_only_total);
     $display("full classes in the CRA pass: %0d skipped, %0d searched after a fill",
              skipped_full, searched_full);
+    $display("plan writer decisions: %0d after the next compute, %0d dropped", decisions_late,
+             decisions_dropped);
     $display("tb_oc_alloc: %0d passed, %0d failed", plans_passed, plans_failed);
     if (plans_failed != 0 || errors != 0) $fatal(1, "tb_oc_alloc failed");
     $finish;

@@ -123,6 +123,10 @@ module oc_out_tb;
   int unsigned                plan_end        [int unsigned];
   int unsigned                list_first      [int unsigned];
   int unsigned                list_end        [int unsigned];
+  int unsigned                decisions;
+  int unsigned                handoff_cycle   [       $];
+  bit                         handoff_idle    [       $];
+  int unsigned                decision_worst;
 
   task automatic fail(string text);
     errors++;
@@ -195,13 +199,34 @@ module oc_out_tb;
         end
       end
 
+      // Hand-offs, and whether the streams were idle at them
+      if (plan.ready) begin
+        handoff_cycle.push_back(cycle);
+        handoff_idle.push_back(plan.bank_free[!plan.ready_bank]);
+      end
+
       // Events
       if (events.plan_emitted || events.plan_dropped) begin
+        decisions++;
+        if (plan.decision_parity !== decisions[0]) begin
+          fail("decision parity does not follow the plan events");
+        end
+        if (handoff_cycle.size() != 0) begin
+          int unsigned handed;
+          handed = handoff_cycle.pop_front();
+          if (handoff_idle.pop_front() && (cycle - handed > decision_worst)) begin
+            decision_worst = cycle - handed;
+          end
+        end
         if (event_expected.size() == 0) begin
           fail("unexpected plan event");
         end else begin
           plan_event_t expected;
           expected = event_expected.pop_front();
+          if (plan.decision_emitted !== !expected.dropped) begin
+            fail($sformatf("decision for the allocator %0b, expected %0b",
+                           plan.decision_emitted, !expected.dropped));
+          end
           if (expected.dropped) begin
             plans_dropped++;
             if (!events.plan_dropped || !events.vbdc_dropped ||
@@ -243,6 +268,9 @@ module oc_out_tb;
       free_seen = plan.bank_free;
     end else begin
       free_seen = '1;
+      decisions = 0;
+      handoff_cycle.delete();
+      handoff_idle.delete();
     end
   end
 
@@ -791,6 +819,8 @@ module oc_out_tb;
     list_beats = 0;
     plans_emitted = 0;
     plans_dropped = 0;
+    decisions = 0;
+    decision_worst = 0;
     plan_left.delete();
     list_left.delete();
     bank_plan   = '{0, 0};
@@ -837,6 +867,14 @@ module oc_out_tb;
     wait_drained();
     $display("plans emitted %0d, dropped %0d, plan beats %0d, list beats %0d", plans_emitted,
              plans_dropped, plan_beats, list_beats);
+
+    // A plan handed off to idle streams is decided before the allocator can
+    // start the next scan
+    report("cycles from hand-off to decision with idle streams, worst", decision_worst);
+    if (decision_worst > 2) begin
+      fail($sformatf("plan decided %0d cycles after its hand-off to idle streams",
+                     decision_worst));
+    end
     if (errors == 0) begin
       $display("oc_out_tb: PASS");
     end else begin

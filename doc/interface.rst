@@ -396,8 +396,11 @@ hold lasts about 18,000 cycles (45 us) in every plan, so the demodulators must
 buffer the reports of that window, at most one message per cycle.
 
 The scan, for every tid, settles the VBDC bytes granted by the previous plan
-when that plan was finished complete (not aborted), removes a leaving terminal,
-and evaluates the RBDC request. The request is live in the plan when it has
+when that plan was finished complete (not aborted) and emitted (section 10.3),
+removes a leaving terminal, and evaluates the RBDC request. The previous plan
+is always decided for emission or dropping before the scan settles anything,
+and the scan waits for that decision if needed.
+The request is live in the plan when it has
 not expired and ``(T - stamp) mod 2^24 < RBDC_TIMEOUT``, where ``T`` is
 ``current_sf`` at the plan's start. Its rate is then ``min(rate, rbdc_max)``.
 A request found expired stays expired until the next RBDC message renews it.
@@ -635,8 +638,11 @@ freed when both streams have finished its plan, and a plan can start only into
 a free buffer, so output backpressure can delay planning until targets are
 skipped as late. Before the first beat of a plan, when ``current_sf`` is at or
 after the plan's target, the plan is dropped on both streams, counted in
-PLANS_DROPPED with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. The
-next scan may already have settled those grants, so the terminals lose them.
+PLANS_DROPPED with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. A
+dropped plan is never settled, so its VBDC grants stay in the live backlogs of
+their terminals and later plans grant those bytes again. A terminal that
+leaves at a scan after a dropped plan has its whole backlog discarded and
+counted in VBDC_DISCARDED, the dropped grants included.
 
 Clipping applies to the live backlog, which still holds bytes granted by an
 emitted plan that no scan has settled yet. When VBDC_LIMIT is lowered below
@@ -646,13 +652,15 @@ modulo 2^32, whenever no plan is waiting for emission.
 
 .. code-block:: text
 
-    bytes in + shortfall = VBDC_GRANTED + VBDC_DROPPED + VBDC_DISCARDED
-                           + VBDC_CLIPPED + net backlog
+    bytes in + shortfall = VBDC_GRANTED + VBDC_DISCARDED + VBDC_CLIPPED
+                           + net backlog
 
 For each terminal, let U be the bytes granted to it by plans already emitted
-or dropped and not yet settled, and B its live backlog. The net backlog is the
-sum of max(0, B - U) over the terminals. The shortfall is the sum of the bytes
-that settlements found missing so far plus the sum of max(0, U - B).
+and not yet settled, and B its live backlog. The net backlog is the sum of
+max(0, B - U) over the terminals. The shortfall is the sum of the bytes that
+settlements found missing so far plus the sum of max(0, U - B). VBDC_DROPPED
+has no term in the identity, because the bytes of a dropped plan return to
+the backlog.
 
 10.4 Stream Rates
 -----------------
@@ -711,7 +719,11 @@ Ingest for a leaving terminal                          Dropped and counted
 Two ingest messages for one terminal in consecutive    Both applied, in order
 cycles
 VBDC granted in a plan                                 Settled by the next scan when the plan finished complete
+                                                       and was emitted
 VBDC granted in an aborted plan                        Never settled (a CRA-only plan holds no VBDC burst)
+VBDC granted in a plan dropped as late                 Never settled. The bytes stay in the backlog and are
+                                                       granted again (10.3)
+Next scan before the previous plan is decided          Waits for the decision to emit or drop that plan (7.2)
 RBDC renewal in the superframe its request expires     The renewal's stamp decides; the request is live again
 Realignment of the time count                          Section 3.2; pending commits stay pending
 LEAD written while a plan computes                     Applies from the next start

@@ -71,7 +71,10 @@ A plan runs through the steps below, one plan at a time.
    request at a time to oc_place, which answers with the carrier and start or
    with no fit.
 4. When the passes end, or at the deadline once the CRA pass has ended, the
-   plan is finished and handed to oc_out, which emits it on both streams.
+   plan is finished and handed to oc_out, which emits it on both streams or
+   drops it as late and reports that decision to oc_alloc. The scan of the
+   next plan settles the plan's VBDC grants only when it was complete and
+   emitted.
 
 4 Interfaces
 ============
@@ -91,7 +94,8 @@ oc_scan_if        oc_alloc, oc_term,       Scan requests with settlement, snapsh
 oc_burst_if       oc_alloc and oc_place    Burst requests, placement results and the
                                            classes with a free slot
 oc_planwr_if      oc_place to oc_out       Plan metadata and entry writes by slot index
-oc_plan_ctrl_if   oc_seq and the others    Start, hold, drain, compute, abort, done, buffers
+oc_plan_ctrl_if   oc_seq and the others    Start, hold, drain, compute, abort, done, buffers,
+                                           emission decisions
 oc_event_if       the others to oc_cmd     Counter increments and error events
 ================= ======================== ================================================
 
@@ -240,6 +244,21 @@ made in the cycle of the response that filled its class, or chosen for a
 terminal read before that response, still goes to the placer and fails there.
 Because a class never regains a free slot within a plan, a stale flag can only
 leave a full class unskipped, and a class is skipped only when no fit exists.
+
+Each scan request carries the VBDC bytes that the previous plan granted to
+its tid, read from the old demand entry, for oc_term to settle. They are sent
+as zero unless that plan finished complete and oc_out emitted it. oc_out
+toggles a registered parity bit at every plan it decides and keeps the kind
+of the decision beside it. oc_alloc registers both again and compares the
+parity with that of the plans it has finished, and a computation that comes
+before the two agree waits in a phase of its own. The comparison is cleared
+when a plan finishes, because oc_out sees the hand-off only a cycle later.
+Plans are decided in hand-off order and at most one finished plan is
+undecided, so one parity bit is enough. With both streams idle, oc_out
+decides a plan two cycles after its hand-off, and the drain and bank swap
+after the next start take at least four cycles, so at the top level the
+decision is in place three cycles before the computation can begin and the
+scan does not wait.
 
 The other passes fetch one list member ahead of the visit in flight. The
 member fetched is the successor of that visit, read while its search runs.

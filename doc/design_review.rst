@@ -61,9 +61,12 @@ S3    Realignment moves next_target back and plans     High     next_target is k
       out.                                                      rules absorb the shift.
 S4    An expired RBDC request becomes live again when  Medium   The terminal state keeps an RBDC-live bit, which oc_term unit (24-bit wrap)
       the superframe number wraps after 95 hours.               the scan clears at expiry and a request sets.
-S5    No rule says when a late complete plan is        Medium   A plan whose superframe has begun before its     stall, oc_out unit
-      dropped, so designs disagree on its VBDC.                 first beat is dropped on both streams and its
-                                                                VBDC bytes are counted as dropped.
+S5    No rule says when a late complete plan is        Medium   A plan whose superframe has begun before its     stall, vbdc_drop, oc_out and oc_alloc units
+      dropped, so designs disagree on its VBDC.                 first beat is dropped on both streams and
+                                                                counted. The next scan settles only an emitted
+                                                                plan and waits for the decision, so the VBDC
+                                                                grants of a dropped plan stay in the backlogs
+                                                                and are granted again.
 S6    A full response queue stalls the command queue   High     Each accepted command reserves its response      smoke, cmd_queue, oc_cmd unit
       and the drain, so planning stops.                         entry, and CMD_FREE counts both queues.
 ===== ================================================ ======== ================================================ ==============================

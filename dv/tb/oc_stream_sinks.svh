@@ -167,14 +167,11 @@ class oc_plan_sink;
         current.records     = header.records;
         current.enabled     = header.enabled;
         current.first_cycle = tb_cycle;
+        // The offer decides between emission and drop. A header offered in
+        // time may wait for tready into its own superframe or later, since
+        // valid must then stay high until the transfer.
         check_offer(header.sf);
         if (hold_armed && header.sf == hold_sf) ready.held = 1'b1;
-
-        // A plan whose superframe has begun must have been dropped. The hub
-        // count runs one cycle ahead of the block's, so equality is let pass.
-        if (hub != null && hub.running && sf_after_or_at(hub.current_sf, header.sf + 1'b1))
-          tb_error("plan", $sformatf(
-                   "plan sf %06h emitted in superframe %06h", header.sf, hub.current_sf));
       end
       KindRecord: begin
         if (current == null) begin

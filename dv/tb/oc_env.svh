@@ -303,7 +303,7 @@ class oc_env;
   endtask
 
   // Model plans for every target the block has started
-  function void predict_through(sf_t next_target);
+  task predict_through(sf_t next_target);
     int unsigned count = 0;
     while (model.next_target != next_target) begin
       if (!sf_after_or_at(next_target, model.next_target) || count > 64) begin
@@ -312,10 +312,56 @@ class oc_env;
         model.next_target = next_target;
         return;
       end
+      wait_decision();
       scoreboard.add_expected(model.plan(model.next_target, start_of(model.next_target)));
       count++;
     end
-  endfunction
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Emission or drop of the last computed plan
+  // ---------------------------------------------------------------------------
+  // A plan starts only into a buffer that both streams have finished, so by
+  // the time the next plan has started, the last one has been decided. Its
+  // header offered on the plan stream means emission, and a rise of
+  // PLANS_DROPPED means a drop.
+  task try_decision(output bit done);
+    sf_t         sf = model.passes.awaiting_sf;
+    logic [31:0] value;
+
+    done = !model.passes.awaiting;
+    if (done) return;
+    if (plan_sink.offered.exists(sf)) begin
+      plan_sink.offered.delete(sf);
+      model.passes.plan_emitted(sf);
+      done = 1'b1;
+      return;
+    end
+    read_counter(CntPlansDropped, value);
+    if (!sys.rst_n || value == 32'(model.counter[CntPlansDropped])) return;
+    tb_note(1, "env", $sformatf("sf %06h dropped at emission", sf));
+    scoreboard.expect_dropped(sf);
+    done = 1'b1;
+  endtask
+
+  task wait_decision(int unsigned limit = 2000);
+    longint unsigned begin_cycle = sys.cycle;
+    bit              done;
+    forever begin
+      try_decision(done);
+      if (done || !sys.rst_n) return;
+      if (sys.cycle - begin_cycle > limit) begin
+        tb_error("env", $sformatf(
+                 "sf %06h neither offered nor dropped %0d cycles after the next plan started",
+                 model.passes.awaiting_sf,
+                 limit
+                 ));
+        model.passes.plan_emitted(model.passes.awaiting_sf);
+        return;
+      end
+      repeat (8) @(posedge sys.clk);
+    end
+  endtask
 
   // current_sf at the start of the plan for target, from the oldest start
   // seen at the ingest port. A started plan must lie within the lead and
@@ -460,11 +506,14 @@ class oc_env;
     end
     if (model.time_valid) predict_through(next[SfW-1:0]);
 
-    // Emission
+    // Emission, or a drop of the last plan
     begin_cycle = sys.cycle;
     while ((scoreboard.expected.num() > allowed_missing || scoreboard.list_plan.num() > 0) &&
-           sys.cycle - begin_cycle < 2_000_000)
+           sys.cycle - begin_cycle < 2_000_000) begin
+      bit done;
       repeat (64) @(posedge sys.clk);
+      try_decision(done);
+    end
     repeat (200) @(posedge sys.clk);
     scoreboard.final_check(allowed_missing);
     if (scoreboard.expected.num() == 0) check_vbdc_conservation();
@@ -495,18 +544,17 @@ class oc_env;
                ));
   endtask
 
-  // Bytes in = granted + dropped + discarded + clipped + backlog, read
-  // between plans with no plan waiting for emission. The counters wrap, so
-  // the sums are compared modulo 2^32.
+  // Bytes in = granted + discarded + clipped + backlog, read between plans
+  // with no plan waiting for emission. The bytes of a dropped plan are still
+  // in the backlog, so VBDC_DROPPED takes no part. The counters wrap, so the
+  // sums are compared modulo 2^32.
   task check_vbdc_conservation();
     logic            [31:0] granted;
-    logic            [31:0] dropped;
     logic            [31:0] discarded;
     logic            [31:0] clipped;
     longint unsigned        backlog = model.passes.backlog_total();
     longint unsigned        twice = model.passes.settle_shortfall + model.passes.pending_shortfall();
     read_counter(CntVbdcGranted, granted);
-    read_counter(CntVbdcDropped, dropped);
     read_counter(CntVbdcDiscarded, discarded);
     read_counter(CntVbdcClipped, clipped);
     if (!sys.rst_n) return;
@@ -515,13 +563,12 @@ class oc_env;
     // granted, and their settlement then finds too little backlog. Those
     // bytes are counted twice, both those settled and those still pending,
     // so the model's shortfall is added to the input.
-    if (32'(model.vbdc_in + twice) != 32'(granted + dropped + discarded + clipped + backlog))
+    if (32'(model.vbdc_in + twice) != 32'(granted + discarded + clipped + backlog))
       tb_error("vbdc", $sformatf(
-               "%0d bytes in (%0d counted twice), granted %0d dropped %0d discarded %0d clipped %0d backlog %0d",
+               "%0d bytes in (%0d counted twice), granted %0d discarded %0d clipped %0d backlog %0d",
                model.vbdc_in,
                twice,
                granted,
-               dropped,
                discarded,
                clipped,
                backlog

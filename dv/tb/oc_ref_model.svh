@@ -6,7 +6,9 @@
 // sees the same input, and plan() is called for a target only after every
 // command and ingest message that belongs to that plan's snapshot has been
 // applied, and before any that came in or after its start cycle. The
-// testbench keeps its stimulus inside quiet windows to make that hold.
+// testbench keeps its stimulus inside quiet windows to make that hold. The
+// emission or drop of the previous computed plan must be told first, because
+// its VBDC grants are settled only when it was emitted.
 //
 // The model does not follow cycles, so it predicts a deadline abort only for
 // a DEADLINE below the number of terminals, which the scan alone exceeds.
@@ -392,6 +394,11 @@ class oc_ref_model;
     next_target = target + 1;
 
     // Scan
+    if (passes.awaiting) begin
+      tb_error("model", $sformatf(
+               "sf %06h scanned before sf %06h was emitted or dropped", target, passes.awaiting_sf));
+      passes.awaiting = 1'b0;
+    end
     follows = previous_valid && (previous_target + 1'b1 == target);
     placer.begin_plan(active);
     for (int unsigned tid = 0; tid < terminals; tid++) begin

@@ -44,9 +44,12 @@ class oc_ref_passes;
   int unsigned      start_group      [          NumLists];
   longint unsigned  deficit          [          NumLists] [NumGroups];
 
-  // VBDC bytes of the last computed plan, settled by the next scan
+  // VBDC bytes of the last computed plan. The next scan settles them only
+  // when the plan writer emitted that plan, so they wait for its decision.
   int unsigned      settle           [                ];
   longint unsigned  settle_shortfall;
+  bit               awaiting;
+  sf_t              awaiting_sf;
 
   // Lists of the plan, by list * NumGroups + group
   int unsigned      members          [NumLists*NumGroups] [        $];
@@ -82,12 +85,13 @@ class oc_ref_passes;
     foreach (start_group[l]) start_group[l] = 0;
     foreach (settle[t]) settle[t] = 0;
     settle_shortfall = 0;
+    awaiting         = 1'b0;
     stats.delete();
     last_stats = null;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Scan: grants of the last complete plan leave the backlog
+  // Scan: grants of the last complete and emitted plan leave the backlog
   // ---------------------------------------------------------------------------
   function void settle_terminal(int unsigned tid, oc_ref_terminal t);
     if (t.backlog >= settle[tid]) begin
@@ -138,6 +142,8 @@ class oc_ref_passes;
       bytes += settle[tid];
     end
     model.counter[CntVbdcGranted] += bytes;
+    awaiting    = 1'b1;
+    awaiting_sf = target;
 
     plan_stats.sf       = target;
     plan_stats.cra_only = aborted;
@@ -148,12 +154,37 @@ class oc_ref_passes;
     last_stats          = plan_stats;
   endfunction
 
-  // A plan dropped at emission moves its bytes to VBDC_DROPPED
+  // ---------------------------------------------------------------------------
+  // Emission decision of the last computed plan
+  // ---------------------------------------------------------------------------
+  function bit decided(sf_t sf, string what);
+    if (awaiting && awaiting_sf == sf) return 1'b1;
+    tb_error("model", $sformatf(
+             "sf %06h %s, but the plan awaiting emission is %s",
+             sf,
+             what,
+             awaiting ? $sformatf("sf %06h", awaiting_sf) : "none"
+             ));
+    return 1'b0;
+  endfunction
+
+  function void plan_emitted(sf_t sf);
+    if (decided(sf, "emitted")) awaiting = 1'b0;
+  endfunction
+
+  // A dropped plan moves its bytes from VBDC_GRANTED to VBDC_DROPPED. They
+  // stay in the backlog, since no scan settles them, and later plans grant
+  // them again.
   function void plan_dropped(oc_plan_txn plan);
     longint unsigned bytes = 0;
+    if (decided(plan.sf, "dropped")) begin
+      foreach (settle[tid]) settle[tid] = 0;
+      awaiting = 1'b0;
+    end
     foreach (plan.entries[i]) bytes += plan.entries[i].vbdc_bytes;
     model.counter[CntVbdcGranted] -= bytes;
     model.counter[CntVbdcDropped] += bytes;
+    model.counter[CntPlansDropped]++;
   endfunction
 
   // Lists in ascending tid order, cursors from the pointers, CRA totals

@@ -90,15 +90,21 @@ class oc_scoreboard;
 
   // The model predicted this plan, but the block must drop it at emission
   function void expect_dropped(sf_t sf);
+    int              position[$];
+    longint unsigned bytes = 0;
     if (!expected.exists(sf)) begin
       tb_error("scoreboard", $sformatf("sf %06h to be dropped was emitted or never predicted", sf));
       return;
     end
+    foreach (expected[sf].entries[i]) bytes += expected[sf].entries[i].vbdc_bytes;
     if (model != null) model.passes.plan_dropped(expected[sf]);
     expected.delete(sf);
     list_plan.delete(sf);
     list_index.delete(sf);
-    tb_note(1, "scoreboard", $sformatf("sf %06h expected to be dropped", sf));
+    position = predicted_order.find_last_index(item) with (item == sf);
+    if (position.size() != 0) predicted_order.delete(position[0]);
+    tb_note(1, "scoreboard", $sformatf(
+            "sf %06h expected to be dropped with %0d VBDC bytes", sf, bytes));
   endfunction
 
   // ---------------------------------------------------------------------------

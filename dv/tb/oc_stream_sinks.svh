@@ -54,6 +54,9 @@ class oc_plan_sink;
   sf_t                              hold_sf;
   int unsigned                      late_offers;
 
+  // Cycle of the first offer of each plan header not yet claimed by the env
+  longint unsigned                  offered          [sf_t];
+
   // Stall held on the last beat of one plan
   bit                               last_stall_armed;
   sf_t                              last_stall_sf;
@@ -82,6 +85,7 @@ class oc_plan_sink;
         if (current != null) cut_by_reset++;
         current    = null;
         last_valid = 1'b0;
+        offered.delete();
       end else begin
         if (vif.tvalid === 1'b1 && !(last_valid && !last_ready)) note_offer();
         check_stable();
@@ -118,9 +122,11 @@ class oc_plan_sink;
   // before its superframe begins; the few cycles after a boundary are let
   // pass because the hub count runs ahead of the block's.
   function void note_offer();
+    plan_header_t header = plan_header_t'(vif.tdata);
     offer_cycle       = tb_cycle;
     offer_hub_running = hub != null && hub.running;
     if (offer_hub_running) offer_hub_sf = hub.current_sf;
+    if (vif.tdata[PlanW-1-:4] == KindHeader) offered[header.sf] = tb_cycle;
   endfunction
 
   function void check_offer(sf_t sf);

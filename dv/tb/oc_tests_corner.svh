@@ -984,10 +984,7 @@ class oc_test_realign_drain extends oc_test_time_jump;
     next_kept = env.model.realign(now);
     skipped += env.model.skip_late(now);
     if (sf_after_or_at(now, target)) begin
-      int position[$] = env.scoreboard.predicted_order.find_first_index(sf) with (sf == target);
       env.scoreboard.expect_dropped(target);
-      env.model.counter[CntPlansDropped]++;
-      if (position.size() != 0) env.scoreboard.predicted_order.delete(position[0]);
       dropped++;
     end
     if (next_kept) kept++;

@@ -366,7 +366,6 @@ class oc_test_stall extends oc_test;
     if (!env.plan_sink.ready.held || !env.list_sink.ready.held)
       tb_error("stall", $sformatf("streams not held after the header of %06h", held));
     env.scoreboard.expect_dropped(held + 1'b1);
-    env.model.counter[CntPlansDropped]++;
 
     // Nothing starts or is skipped while no buffer is free
     release_sf = held + 1'b1 + sf_t'(extra);

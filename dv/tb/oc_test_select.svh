@@ -181,6 +181,10 @@ task automatic run_test(oc_env env);
       oc_test_vbdc_limit t = new(env);
       test = t;
     end
+    "vbdc_drop": begin
+      oc_test_vbdc_drop t = new(env);
+      test = t;
+    end
     "worst_plan": begin
       oc_test_worst_plan t = new(env);
       test = t;

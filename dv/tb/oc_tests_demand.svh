@@ -1401,3 +1401,142 @@ class oc_test_vbdc_limit extends oc_test_demand;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// VBDC grants of a plan dropped as late are granted again
+// -----------------------------------------------------------------------------
+class oc_test_vbdc_drop extends oc_test_demand;
+
+  localparam int unsigned Tid              = 9;
+  localparam int unsigned Bytes            = 120_000;
+  localparam int unsigned Payload          = 500;
+  localparam int unsigned StallSuperframes = 6;
+  localparam int unsigned TailSuperframes  = 10;
+
+  function new(oc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    cfg.lead       = 3;
+    cfg.min_lead   = 1;
+    cfg.plan_ready = 100;
+    cfg.list_ready = 100;
+    cfg.stall_ppm  = 0;
+  endfunction
+
+  function void hold_sinks(bit hold);
+    env.plan_sink.ready.held = hold;
+    env.list_sink.ready.held = hold;
+  endfunction
+
+  // VBDC bytes of one terminal over every emitted plan
+  function longint unsigned emitted_bytes(int unsigned tid, output int unsigned plans);
+    longint unsigned bytes = 0;
+    plans = 0;
+    foreach (env.scoreboard.emitted_log[sf]) begin
+      longint unsigned in_plan = 0;
+      foreach (env.scoreboard.emitted_log[sf].entries[i]) begin
+        entry_t entry = env.scoreboard.emitted_log[sf].entries[i];
+        if (entry.tid == tid && entry.category == CatVbdc) in_plan += entry.vbdc_bytes;
+      end
+      if (in_plan != 0) plans++;
+      bytes += in_plan;
+    end
+    return bytes;
+  endfunction
+
+  task wait_next_target(sf_t want);
+    logic            [31:0] next;
+    longint unsigned        begin_cycle = env.sys.cycle;
+    do begin
+      repeat (16) @(posedge env.sys.clk);
+      env.read_reg(RegNextTarget, next);
+      if (env.sys.cycle - begin_cycle > longint'(NumUnits) * cfg.tick_cycles) begin
+        tb_error("vbdc", $sformatf("NEXT_TARGET %06h, want %06h", next[SfW-1:0], want));
+        return;
+      end
+    end while (next[SfW-1:0] != want);
+  endtask
+
+  virtual task body();
+    oc_plan_txn      plan;
+    sf_t             stall_sf;
+    int unsigned     stall_unit;
+    sf_t             offered_sf;
+    sf_t             dropped_sf;
+    longint unsigned plans_dropped;
+    longint unsigned vbdc_dropped;
+    longint unsigned vbdc_granted;
+    longint unsigned bytes;
+    int unsigned     plans;
+    int unsigned     skipped;
+
+    // Tables, registers and one terminal without CRA or RBDC
+    bring_up();
+    env.write_reg(RegFcaMax, 0);
+    env.oc_stage_carrier(2, 2, 1'b1);
+    env.oc_stage_modcod(0, -2048, Payload);
+    env.oc_stage_group(0, 0, NumSlots, 1);
+    env.oc_commit(cfg.first_sf);
+    env.oc_logon(Tid, 0, 0, 0, 0);
+    env.collect_responses();
+    env.start_time(cfg.first_sf);
+
+    // Two plans emitted with both sinks ready
+    run_superframes(2, 1'b0);
+    env.wait_emitted(cfg.first_sf + sf_t'(cfg.lead), plan);
+    env.wait_emitted(cfg.first_sf + sf_t'(cfg.lead) + 1, plan);
+
+    // One message, then both sinks stall
+    send_vbdc(Tid, Bytes);
+    env.ingest.stop();
+    env.check_window_end();
+    stall_sf   = env.hub.current_sf;
+    stall_unit = env.hub.unit;
+    hold_sinks(1'b1);
+
+    // The first plan with the backlog is offered and waits. The next one
+    // fills the other buffer, and nothing starts after it.
+    offered_sf = stall_sf + sf_t'(cfg.lead) + 1;
+    dropped_sf = offered_sf + 1'b1;
+    @(env.hub.superframe_started);
+    @(env.hub.superframe_started);
+    wait_next_target(dropped_sf + 1'b1);
+    env.predict_through(dropped_sf + 1'b1);
+    while (env.hub.current_sf != stall_sf + sf_t'(StallSuperframes)) @(env.hub.superframe_started);
+    while (env.hub.unit < stall_unit) @(posedge env.sys.clk);
+
+    // The waiting plan leaves late, the other one is dropped
+    hold_sinks(1'b0);
+    skipped = env.model.skip_late(env.hub.current_sf);
+    env.wait_emitted(offered_sf, plan);
+    run_superframes(TailSuperframes, 1'b0);
+    env.finish();
+
+    read_count(CntPlansDropped, plans_dropped);
+    read_count(CntVbdcDropped, vbdc_dropped);
+    read_count(CntVbdcGranted, vbdc_granted);
+    bytes = emitted_bytes(Tid, plans);
+    if (plans_dropped < 1 || vbdc_dropped == 0)
+      tb_error("vbdc", $sformatf(
+               "no plan with VBDC grants was dropped: PLANS_DROPPED %0d, VBDC_DROPPED %0d",
+               plans_dropped,
+               vbdc_dropped
+               ));
+    if (bytes != Bytes)
+      tb_error("vbdc", $sformatf(
+               "tid %0d was granted %0d bytes in %0d emitted plans, want %0d",
+               Tid,
+               bytes,
+               plans,
+               Bytes
+               ));
+    if (vbdc_granted != Bytes)
+      tb_error("vbdc", $sformatf("VBDC_GRANTED %0d, want %0d", vbdc_granted, Bytes));
+    $display(
+        "vbdc drop figure: sf %06h dropped, %0d skipped, PLANS_DROPPED %0d, VBDC_DROPPED %0d, tid %0d granted %0d bytes in %0d emitted plans, VBDC_GRANTED %0d",
+        dropped_sf, skipped, plans_dropped, vbdc_dropped, Tid, bytes, plans, vbdc_granted);
+  endtask
+
+endclass

@@ -254,11 +254,15 @@ parity with that of the plans it has finished, and a computation that comes
 before the two agree waits in a phase of its own. The comparison is cleared
 when a plan finishes, because oc_out sees the hand-off only a cycle later.
 Plans are decided in hand-off order and at most one finished plan is
-undecided, so one parity bit is enough. With both streams idle, oc_out
-decides a plan two cycles after its hand-off, and the drain and bank swap
-after the next start take at least four cycles, so at the top level the
-decision is in place three cycles before the computation can begin and the
-scan does not wait.
+undecided, so one parity bit is enough. A stream finishes a plan when it
+loads the plan's last beat into its output register, whether or not the sink
+takes it, and is then idle and decides the next plan at once. A buffer is
+freed only when both streams have finished its plan, so a plan handed off
+before that release is decided no later than the release. With both streams
+idle, oc_out decides a plan two cycles after its hand-off, and the drain and
+bank swap after the next start take at least four cycles, so at the top level
+the decision is in place three cycles before the computation can begin and
+the scan does not wait, however long the sinks hold the last beats.
 
 The other passes fetch one list member ahead of the visit in flight. The
 member fetched is the successor of that visit, read while its search runs.

@@ -633,16 +633,25 @@ Bits  Field      Meaning
 ----------------------------------
 
 Plans are emitted in target order on both streams, and the two streams take
-backpressure independently. The block holds two plan buffers. A buffer is
-freed when both streams have finished its plan, and a plan can start only into
-a free buffer, so output backpressure can delay planning until targets are
-skipped as late. Before the first beat of a plan, when ``current_sf`` is at or
-after the plan's target, the plan is dropped on both streams, counted in
-PLANS_DROPPED with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. A
+backpressure independently. The block holds two plan buffers. A stream has
+finished a plan from the first cycle in which it offers the plan's last beat,
+whether or not the sink has taken it. A buffer is freed when both streams have
+finished its plan, and a plan can start only into a free buffer, so output
+backpressure can delay planning until targets are skipped as late.
+
+Each plan is decided, to be emitted or dropped, by the first stream that has
+finished every plan before it. When the plan has been handed off by then, the
+decision is taken in the cycle after that stream first offers the last beat of
+the plan before, and otherwise four cycles before that stream first offers the
+plan's first header beat. When ``current_sf`` is at or after the plan's target
+in that cycle, the plan is dropped on both streams, counted in PLANS_DROPPED
+with its VBDC bytes in VBDC_DROPPED, and DROPPED is raised. Otherwise the plan
+is emitted whole on both streams, however late the sinks take its beats. A
 dropped plan is never settled, so its VBDC grants stay in the live backlogs of
 their terminals and later plans grant those bytes again. A terminal that
 leaves at a scan after a dropped plan has its whole backlog discarded and
-counted in VBDC_DISCARDED, the dropped grants included.
+counted in VBDC_DISCARDED, the dropped grants included. A plan is always
+decided before the scan of the next plan settles anything.
 
 Clipping applies to the live backlog, which still holds bytes granted by an
 emitted plan that no scan has settled yet. When VBDC_LIMIT is lowered below

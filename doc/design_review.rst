@@ -122,3 +122,25 @@ T12   Ingest ready falls for one cycle at every LOGON  Medium   Specification fa
       or LOGOFF, which the specification did not                the cycle's slot of the terminal store, so the   test (bound ready checker)
       allow outside reset, the sweep and the hold.              specification states the one-cycle stall.
 ===== ================================================ ======== ================================================ ==============================
+
+3 Review of the Settlement Change
+=================================
+
+Settling only the VBDC grants of an emitted plan made the allocator wait for
+the plan writer's decision, so the changed plan was checked again from the
+requirements and the plan alone. The table below lists each case that was
+raised, its severity as raised, the outcome and the test or run that decides
+it.
+
+===== ================================================ ======== ================================================ ==============================
+ID    Failing case                                     Severity Outcome                                          Test or run
+===== ================================================ ======== ================================================ ==============================
+U1    Both sinks hold the last beats of plan A, the    High     No fault. A stream finishes a plan when it       stall_last_beat
+      next plan starts into A's freed buffer, and its           offers the last beat, and then decides the next
+      scan waits for the decision on plan B while               plan at once, so B is decided no later than
+      ingest is held, until the deadline makes the              A's buffer is freed. The plan and the
+      plan CRA-only.                                            specification now say so.
+U2    The specification drops a plan before its first  Low      Specification made exact. Section 10.3 gives     stall_last_beat, stall,
+      beat, but a plan whose header is offered in time          the decision cycle from the last beat of the     vbdc_drop
+      and taken after its target is emitted whole.              plan before, and an emitted plan is sent whole.
+===== ================================================ ======== ================================================ ==============================

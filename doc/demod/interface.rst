@@ -778,8 +778,10 @@ section 6 of the Oystercatcher Burst Demodulator Design.
 11 Reset
 ========
 
-While ``rst_n`` is low every TREADY and every TVALID is low and ``irq`` is
-low. After reset all registers take their reset values, counters are 0, the
+While ``rst_n`` is low every TREADY and every TVALID is low. ``irq`` is low
+from the first rising edge of ``clk`` at which ``rst_n`` is low until the
+first rising edge at which it is high again. After reset all registers take
+their reset values, counters are 0, the
 burst table, windows and bursts are empty, and ``cur`` is undefined. Bursts
 in flight at reset are lost without output. The first beat of any port can
 be taken in the first cycle after reset.

@@ -206,21 +206,18 @@ module oc_demod_regs
   // ---------------------------------------------------------------------------
   // Writable registers
   // ---------------------------------------------------------------------------
-  logic          [IrqCauses-1:0] irq_enable;
   logic          [          1:0] epoch_valid;
   logic          [   EpochW-1:0] epoch_first [2];
   modcod_entry_t                 bank_entry  [2][Modcods];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_enable  <= '0;
       settings.cfg     <= ConfigReset;
       epoch_valid <= '0;
       epoch_first[0] <= '0;
       epoch_first[1] <= '0;
     end else if (write_ok) begin
       case (aw_addr)
-        RegIrqEnable: irq_enable <= w_data[IrqCauses-1:0];
         RegWindow:    settings.cfg.window <= w_data[WindowW-1:0];
         RegThreshold: settings.cfg.threshold <= w_data[ThresholdW-1:0];
         RegLoopGain: begin
@@ -308,6 +305,9 @@ module oc_demod_regs
   // Interrupt (section 4.3)
   // ---------------------------------------------------------------------------
   logic [IrqCauses-1:0] irq_status;
+  logic [IrqCauses-1:0] irq_enable;
+  logic [IrqCauses-1:0] irq_status_next;
+  logic [IrqCauses-1:0] irq_enable_next;
   logic [IrqCauses-1:0] irq_clear;
   logic [IrqCauses-1:0] irq_events;
   // BURSTS, DETECTED and LISTS raise no interrupt.
@@ -334,15 +334,25 @@ module oc_demod_regs
   assign irq_clear = (write_ok && aw_addr == RegIrqStatus) ? w_data[IrqCauses-1:0] : '0;
 
   // An event in the cycle of its clear leaves the bit set.
+  assign irq_status_next = (irq_status & ~irq_clear) | irq_events;
+
+  assign irq_enable_next = (write_ok && aw_addr == RegIrqEnable) ? w_data[IrqCauses-1:0]
+                                                                 : irq_enable;
+
+  // irq is a register loaded from the next status and enables, so that it
+  // changes with IRQ_STATUS and cannot pulse when a bit is set and its enable
+  // cleared at the same edge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
+      irq_enable <= '0;
+      irq        <= 1'b0;
     end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_events;
+      irq_status <= irq_status_next;
+      irq_enable <= irq_enable_next;
+      irq        <= |(irq_status_next & irq_enable_next);
     end
   end
-
-  assign irq = rst_n & |(irq_status & irq_enable);
 
   // ---------------------------------------------------------------------------
   // Status

@@ -18,6 +18,8 @@ bind oc_demod_regs oc_demod_regs_checker #(
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
     .irq           (irq),
+    .irq_status    (irq_status),
+    .irq_enable    (irq_enable),
     .take          ({out_refs.take, ingest_refs.take, plan_refs.take}),
     .take_bank     ({out_refs.take_bank, ingest_refs.take_bank, plan_refs.take_bank}),
     .release_ref   ({out_refs.release_ref, ingest_refs.release_ref, plan_refs.release_ref}),

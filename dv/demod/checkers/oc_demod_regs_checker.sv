@@ -3,8 +3,8 @@
 // =============================================================================
 
 // Bound into oc_demod_regs (dv/demod/checkers/oc_demod_binds_a.sv). Checks the
-// register port handshakes, the bank reference counts and the protection of a
-// referenced MODCOD bank.
+// register port handshakes, irq against its causes, the bank reference counts
+// and the protection of a referenced MODCOD bank.
 module oc_demod_regs_checker
   import oc_demod_pkg::*;
 #(
@@ -25,6 +25,10 @@ module oc_demod_regs_checker
     input logic       s_axil_rvalid,
     input logic       s_axil_rready,
     input logic       irq,
+
+    // Interrupt causes and enables
+    input logic [IrqCauses-1:0] irq_status,
+    input logic [IrqCauses-1:0] irq_enable,
 
     // References: takes and releases of each source, and the counts
     input logic [2:0]                take,
@@ -47,13 +51,38 @@ module oc_demod_regs_checker
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
+  logic in_reset;
+  logic reset_seen;
+
+  // The reset flags have no reset of their own, so they need a known start.
+  initial begin
+    in_reset   = 1'b0;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    in_reset   <= !rst_n;
+    reset_seen <= reset_seen || !rst_n;
+  end
+
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("register port ready in reset");
 
+  // irq is checked one edge late, because it is a register that falls at the
+  // first edge of reset.
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) in_reset |-> !irq)
   else $error("irq high in reset");
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  // Holds in every cycle once the first edge of reset has passed
+  a_irq_follows_causes :
+  assert property (@(posedge clk) reset_seen |-> irq == |(irq_status & irq_enable))
+  else $error("irq %b with IRQ_STATUS %03h and IRQ_ENABLE %03h", $sampled(irq),
+              $sampled(irq_status), $sampled(irq_enable));
 
   // ---------------------------------------------------------------------------
   // Responses

@@ -14,6 +14,7 @@ class oc_env;
   oc_list_sink         list_sink;
   oc_ref_model         model;
   oc_scoreboard        scoreboard;
+  oc_decision_check    decisions;
 
   // Commands in flight, oldest first
   response_t           want_responses   [$];
@@ -32,18 +33,20 @@ class oc_env;
   function new(int unsigned terminals, virtual oc_sys_tb_if sys, virtual oc_axil_tb_if axil_vif,
                virtual oc_ingest_tb_if ingest_vif, virtual oc_plan_tb_if plan_vif,
                virtual oc_list_tb_if list_vif, virtual oc_hub_tb_if hub_vif);
-    cfg              = new(terminals);
-    this.sys         = sys;
-    axil             = new(axil_vif);
-    ingest           = new(ingest_vif);
-    hub              = new(hub_vif);
-    monitor          = new(hub_vif, ingest_vif);
-    scoreboard       = new();
-    plan_sink        = new(plan_vif, scoreboard);
-    list_sink        = new(list_vif, scoreboard);
-    model            = new(terminals);
-    scoreboard.model = model;
-    plan_sink.hub    = hub;
+    cfg                  = new(terminals);
+    this.sys             = sys;
+    axil                 = new(axil_vif);
+    ingest               = new(ingest_vif);
+    hub                  = new(hub_vif);
+    monitor              = new(hub_vif, ingest_vif, sys);
+    scoreboard           = new();
+    plan_sink            = new(plan_vif, sys, scoreboard);
+    list_sink            = new(list_vif, sys, scoreboard);
+    model                = new(terminals);
+    decisions            = new(sys, monitor, plan_sink, list_sink);
+    scoreboard.model     = model;
+    scoreboard.decisions = decisions;
+    plan_sink.hub        = hub;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -91,6 +94,7 @@ class oc_env;
     plan_start_sf.delete();
     model.reset();
     scoreboard.flush();
+    decisions.clear();
     want_responses.delete();
   endfunction
 
@@ -128,13 +132,15 @@ class oc_env;
   endtask
 
   task read_reg(logic [AxiAddrW-1:0] addr, output logic [31:0] data);
-    logic [ 1:0] resp;
-    logic [ 1:0] want;
-    logic [31:0] want_data;
-    bit          known;
-    bit          aborted;
+    logic            [ 1:0] resp;
+    logic            [ 1:0] want;
+    logic            [31:0] want_data;
+    bit                     known;
+    bit                     aborted;
+    longint unsigned        asked = sys.cycle;
     axil.read(addr, data, resp, aborted);
     if (aborted) return;
+    if (addr == RegStatus && resp == 2'b00 && data[2] === 1'b0) monitor.note_idle(asked, sys.cycle);
     want = model.read_register(addr, want_data, known);
     if (resp !== want)
       tb_error("axil", $sformatf("read %03h: rresp %0d, want %0d", addr, resp, want));
@@ -324,11 +330,13 @@ class oc_env;
   // A plan starts only into a buffer that both streams have finished, so by
   // the time the next plan has started, the last one has been decided. Its
   // header offered on the plan stream means emission, and a rise of
-  // PLANS_DROPPED means a drop.
+  // PLANS_DROPPED means a drop. Whether the decision came in time is judged
+  // apart from this, from the cycles of the offers.
   task try_decision(output bit done);
     sf_t         sf = model.passes.awaiting_sf;
     logic [31:0] value;
 
+    decisions.run();
     done = !model.passes.awaiting;
     if (done) return;
     if (plan_sink.offered.exists(sf)) begin
@@ -340,17 +348,22 @@ class oc_env;
     read_counter(CntPlansDropped, value);
     if (!sys.rst_n || value == 32'(model.counter[CntPlansDropped])) return;
     tb_note(1, "env", $sformatf("sf %06h dropped at emission", sf));
-    scoreboard.expect_dropped(sf);
+    scoreboard.expect_dropped(sf, sys.cycle);
+    decisions.run();
     done = 1'b1;
   endtask
 
+  // An emitted plan shows its header only once the plan stream's sink has
+  // taken the beats before it, so cycles in which a sink holds a beat do not
+  // count towards the limit.
   task wait_decision(int unsigned limit = 2000);
-    longint unsigned begin_cycle = sys.cycle;
+    longint unsigned counted = 0;
     bit              done;
     forever begin
       try_decision(done);
       if (done || !sys.rst_n) return;
-      if (sys.cycle - begin_cycle > limit) begin
+      if (!plan_sink.waiting() && !list_sink.waiting()) counted += 8;
+      if (counted > limit) begin
         tb_error("env", $sformatf(
                  "sf %06h neither offered nor dropped %0d cycles after the next plan started",
                  model.passes.awaiting_sf,
@@ -386,6 +399,7 @@ class oc_env;
     tb_note(1, "env", $sformatf(
             "plan %06h started in superframe %06h unit %0d", target, start.sf, start.unit));
     plan_start_sf[target] = start.sf;
+    decisions.add_plan(target, start.hold);
     return start.sf;
   endfunction
 
@@ -516,6 +530,7 @@ class oc_env;
     end
     repeat (200) @(posedge sys.clk);
     scoreboard.final_check(allowed_missing);
+    decisions.run(1'b1);
     if (scoreboard.expected.num() == 0) check_vbdc_conservation();
 
     // Counters the model predicts
@@ -609,6 +624,8 @@ class oc_env;
         plan_sink.ready.stalls, plan_sink.ready.stalled_cycles, list_sink.ready.stalls,
         list_sink.ready.stalled_cycles, last_plan_cycles);
     $display("VBDC conservation checked %0d times", vbdc_checks);
+    $display("plan decisions judged %0d, one outcome allowed in %0d, either in %0d, %0d left unjudged",
+             decisions.judged, decisions.pinned, decisions.either, decisions.unjudged);
     $display("plan starts seen at the ingest port %0d, ingest ready low for one cycle %0d times",
              monitor.start_count, monitor.store_stalls);
     $display("control outputs checked known in %0d cycles out of reset", tb_known_checks);

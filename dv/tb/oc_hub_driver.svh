@@ -23,7 +23,6 @@ class oc_hub_driver;
 
   // Hub time moves by this many superframes at the next boundary
   int                  jump_next_sync;
-  longint unsigned     boundary_cycle;
 
   function new(virtual oc_hub_tb_if vif);
     this.vif = vif;
@@ -76,7 +75,6 @@ class oc_hub_driver;
           end
           vif.tick <= 1'b1;
           if (unit == 0) begin
-            boundary_cycle = tb_cycle;
             vif.sync   <= 1'b1;
             vif.number <= corrupt_next_sync ? current_sf ^ 24'h400000 : current_sf;
             corrupt_next_sync = 1'b0;

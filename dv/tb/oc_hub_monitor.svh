@@ -6,12 +6,28 @@ typedef struct {
   longint unsigned cycle;
   sf_t             sf;
   int unsigned     unit;
+  int unsigned     hold;
 } plan_start_t;
+
+// Ingest hold of one plan, from its start cycle to the end of its scan, and
+// the earliest cycle by which the ports showed that the plan had ended
+typedef struct {
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned ended_by;
+} plan_hold_t;
+
+// The block's count after the tick sampled in this cycle
+typedef struct {
+  longint unsigned cycle;
+  sf_t             sf;
+} time_change_t;
 
 class oc_hub_monitor;
 
   virtual oc_hub_tb_if    hub_vif;
   virtual oc_ingest_tb_if ingest_vif;
+  virtual oc_sys_tb_if    sys;
 
   // ---------------------------------------------------------------------------
   // Hub time as the block counts it
@@ -37,15 +53,21 @@ class oc_hub_monitor;
   int unsigned            low_cycles;
   plan_start_t            fall;
 
+  // Every hold and every change of the count since reset
+  plan_hold_t             holds            [$];
+  time_change_t           changes          [$];
+
   // LOGON and LOGOFF pushed that reach the store, and single low cycles seen
   int unsigned            store_pushed;
   int unsigned            store_seen;
   bit                     store_due;
   int unsigned            store_stalls;
 
-  function new(virtual oc_hub_tb_if hub_vif, virtual oc_ingest_tb_if ingest_vif);
+  function new(virtual oc_hub_tb_if hub_vif, virtual oc_ingest_tb_if ingest_vif,
+               virtual oc_sys_tb_if sys);
     this.hub_vif    = hub_vif;
     this.ingest_vif = ingest_vif;
+    this.sys        = sys;
     clear();
   endfunction
 
@@ -61,6 +83,8 @@ class oc_hub_monitor;
     low_cycles       = 0;
     store_pushed     = 0;
     store_seen       = 0;
+    holds.delete();
+    changes.delete();
   endfunction
 
   // The block samples at the rising edge, so the middle of each cycle shows
@@ -89,23 +113,29 @@ class oc_hub_monitor;
 
     if (!ready) low_cycles++;
     if (ready_q && !ready) begin
-      fall      = '{cycle: tb_cycle, sf: current_sf, unit: unit};
+      fall      = '{cycle: tb_cycle, sf: current_sf, unit: unit, hold: 0};
       store_due = store_pushed > store_seen;
     end
 
     if (low_cycles == 2 && fall.cycle + 1 == tb_cycle && time_valid) begin
-      second = '{cycle: tb_cycle, sf: current_sf, unit: unit};
+      second = '{cycle: tb_cycle, sf: current_sf, unit: unit, hold: 0};
       if (store_due && second.sf != fall.sf)
         tb_error("monitor", $sformatf(
                  "ingest ready fell in cycle %0d at the end of superframe %06h with a LOGON or LOGOFF due, so the plan start superframe is unknown",
                  fall.cycle,
                  fall.sf
                  ));
+      open_hold(sys.cycle - 1);
+      fall.hold = holds.size() - 1;
       starts.push_back(fall);
       start_count++;
       tb_note(2, "monitor", $sformatf(
               "plan start in superframe %06h unit %0d", fall.sf, fall.unit));
     end
+
+    if (ready && !ready_q && holds.size() > 0 && holds[$].last == 0 &&
+        low_cycles >= sys.cycle - holds[$].first)
+      holds[$].last = sys.cycle - 1;
 
     if (ready && low_cycles == 1 && ready_q == 1'b0) begin
       store_seen++;
@@ -116,10 +146,32 @@ class oc_hub_monitor;
     ready_q = ready;
   endfunction
 
+  // One plan is computed at a time, so a start also ends the plan before it
+  function void open_hold(longint unsigned first);
+    foreach (holds[i]) if (holds[i].ended_by == 0) holds[i].ended_by = first;
+    holds.push_back('{first: first, last: 0, ended_by: 0});
+  endfunction
+
+  // A STATUS read without plan_active, requested in cycle asked and returned
+  // in cycle returned. Every plan started two cycles or more before the
+  // request had ended by the return, since the status bits lag by a cycle.
+  function void note_idle(longint unsigned asked, longint unsigned returned);
+    foreach (holds[i])
+    if (holds[i].ended_by == 0 && holds[i].first + 2 <= asked) holds[i].ended_by = returned;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Unit count, syncs and realignment
   // ---------------------------------------------------------------------------
   function void count(logic tick, logic sync, sf_t number);
+    sf_t earlier   = current_sf;
+    bit  was_valid = time_valid;
+    update_count(tick, sync, number);
+    if (time_valid && (!was_valid || current_sf != earlier))
+      changes.push_back('{cycle: sys.cycle, sf: current_sf});
+  endfunction
+
+  function void update_count(logic tick, logic sync, sf_t number);
     bit entered_zero = 1'b0;
 
     if (tick && time_valid) begin

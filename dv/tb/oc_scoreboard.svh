@@ -2,6 +2,8 @@
 // oc_scoreboard.svh : plan and list checks against the model
 // =============================================================================
 
+typedef class oc_decision_check;
+
 class oc_scoreboard;
 
   oc_plan_txn                    expected                    [sf_t];
@@ -12,6 +14,7 @@ class oc_scoreboard;
 
   oc_plan_txn                    last_emitted;
   oc_ref_model                   model;
+  oc_decision_check              decisions;
 
   // Every plan emitted since the last flush, by sf and in order
   oc_plan_txn                    emitted_log                 [sf_t];
@@ -88,14 +91,17 @@ class oc_scoreboard;
     last_emitted = null;
   endfunction
 
-  // The model predicted this plan, but the block must drop it at emission
-  function void expect_dropped(sf_t sf);
+  // The model predicted this plan, but the block must drop it at emission.
+  // seen is the cycle of the read that showed the drop, or 0 for a drop that
+  // a test expects ahead of it.
+  function void expect_dropped(sf_t sf, longint unsigned seen = 0);
     int              position[$];
     longint unsigned bytes = 0;
     if (!expected.exists(sf)) begin
       tb_error("scoreboard", $sformatf("sf %06h to be dropped was emitted or never predicted", sf));
       return;
     end
+    if (decisions != null) decisions.note_dropped(sf, seen);
     foreach (expected[sf].entries[i]) bytes += expected[sf].entries[i].vbdc_bytes;
     if (model != null) model.passes.plan_dropped(expected[sf]);
     expected.delete(sf);

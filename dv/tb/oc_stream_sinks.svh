@@ -33,11 +33,32 @@ class oc_ready_source;
 endclass
 
 // -----------------------------------------------------------------------------
+// One plan as a stream offered it
+// -----------------------------------------------------------------------------
+// Cycles are those in which a beat was offered for the first time, whether or
+// not the sink took it then.
+class oc_stream_plan;
+  sf_t                              sf;
+  longint unsigned                  header_offer;
+
+  // Plan stream: the enabled carriers from the header, and the last beat
+  logic            [NumCarriers-1:0] enabled;
+  longint unsigned                  last_offer;
+
+  // Burst-list stream: the last beat of each carrier's list
+  longint unsigned                  list_last_offer[int unsigned];
+  int                               last_carrier = -1;
+
+  bit                               claimed;
+endclass
+
+// -----------------------------------------------------------------------------
 // Encapsulator: plan stream
 // -----------------------------------------------------------------------------
 class oc_plan_sink;
 
   virtual oc_plan_tb_if             vif;
+  virtual oc_sys_tb_if              sys;
   oc_ready_source                   ready;
   oc_scoreboard                     scoreboard;
   oc_hub_driver                     hub;
@@ -46,16 +67,18 @@ class oc_plan_sink;
   int unsigned                      plans;
   int unsigned                      cut_by_reset;
 
-  // Header offers and the stall armed for one plan
-  longint unsigned                  offer_cycle;
-  sf_t                              offer_hub_sf;
-  bit                               offer_hub_running;
+  // Stall armed after the header of one plan
   bit                               hold_armed;
   sf_t                              hold_sf;
+
+  // Headers first offered after their superframe began in hub time
   int unsigned                      late_offers;
 
   // Cycle of the first offer of each plan header not yet claimed by the env
   longint unsigned                  offered          [sf_t];
+
+  // Every plan offered since reset, oldest first
+  oc_stream_plan                    seen             [$];
 
   // Stall held on the last beat of one plan
   bit                               last_stall_armed;
@@ -68,14 +91,20 @@ class oc_plan_sink;
   logic                             last_end;
   logic                 [PlanW-1:0] last_data;
 
-  function new(virtual oc_plan_tb_if vif, oc_scoreboard scoreboard);
+  function new(virtual oc_plan_tb_if vif, virtual oc_sys_tb_if sys, oc_scoreboard scoreboard);
     this.vif        = vif;
+    this.sys        = sys;
     this.scoreboard = scoreboard;
     ready           = new();
   endfunction
 
   function void idle();
     vif.tready = 1'b0;
+  endfunction
+
+  // A beat offered in the cycle before and not taken
+  function bit waiting();
+    return last_valid && !last_ready;
   endfunction
 
   task run();
@@ -86,6 +115,7 @@ class oc_plan_sink;
         current    = null;
         last_valid = 1'b0;
         offered.delete();
+        seen.delete();
       end else begin
         if (vif.tvalid === 1'b1 && !(last_valid && !last_ready)) note_offer();
         check_stable();
@@ -118,24 +148,18 @@ class oc_plan_sink;
     last_beat_waited  = 0;
   endfunction
 
-  // Hub time when a beat is first offered. A plan header must be offered
-  // before its superframe begins; the few cycles after a boundary are let
-  // pass because the hub count runs ahead of the block's.
   function void note_offer();
     plan_header_t header = plan_header_t'(vif.tdata);
-    offer_cycle       = tb_cycle;
-    offer_hub_running = hub != null && hub.running;
-    if (offer_hub_running) offer_hub_sf = hub.current_sf;
-    if (vif.tdata[PlanW-1-:4] == KindHeader) offered[header.sf] = tb_cycle;
-  endfunction
-
-  function void check_offer(sf_t sf);
-    if (!offer_hub_running || !sf_after_or_at(offer_hub_sf, sf)) return;
-    if (offer_hub_sf == sf && offer_cycle <= hub.boundary_cycle + 3) return;
-    late_offers++;
-    tb_error("plan", $sformatf(
-             "plan sf %06h offered in superframe %06h at cycle %0d", sf, offer_hub_sf, offer_cycle
-             ));
+    if (vif.tdata[PlanW-1-:4] == KindHeader) begin
+      oc_stream_plan plan = new();
+      plan.sf           = header.sf;
+      plan.header_offer = sys.cycle;
+      plan.enabled      = header.enabled;
+      seen.push_back(plan);
+      offered[header.sf] = sys.cycle;
+      if (hub != null && hub.running && sf_after_or_at(hub.current_sf, header.sf)) late_offers++;
+    end
+    if (vif.tlast === 1'b1 && seen.size() > 0) seen[$].last_offer = sys.cycle;
   endfunction
 
   function void check_stable();
@@ -172,11 +196,7 @@ class oc_plan_sink;
         current.cra_only    = header.cra_only;
         current.records     = header.records;
         current.enabled     = header.enabled;
-        current.first_cycle = tb_cycle;
-        // The offer decides between emission and drop. A header offered in
-        // time may wait for tready into its own superframe or later, since
-        // valid must then stay high until the transfer.
-        check_offer(header.sf);
+        current.first_cycle = sys.cycle;
         if (hold_armed && header.sf == hold_sf) ready.held = 1'b1;
       end
       KindRecord: begin
@@ -225,7 +245,7 @@ class oc_plan_sink;
                  current.entries.size(),
                  current.records
                  ));
-      current.last_cycle = tb_cycle;
+      current.last_cycle = sys.cycle;
       plans++;
       scoreboard.add_plan(current);
       current = null;
@@ -243,6 +263,7 @@ endclass
 class oc_list_sink;
 
   virtual oc_list_tb_if                vif;
+  virtual oc_sys_tb_if                 sys;
   oc_ready_source                      ready;
   oc_scoreboard                        scoreboard;
   oc_list_txn                          current;
@@ -251,16 +272,24 @@ class oc_list_sink;
   bit                                  hold_armed;
   sf_t                                 hold_sf;
 
+  // Every plan offered since reset, oldest first
+  oc_stream_plan                       seen             [$];
+
   logic                                last_valid;
   logic                                last_ready;
   logic                                last_end;
   logic                 [CarrierW-1:0] last_dest;
   logic                 [   ListW-1:0] last_data;
 
-  function new(virtual oc_list_tb_if vif, oc_scoreboard scoreboard);
+  function new(virtual oc_list_tb_if vif, virtual oc_sys_tb_if sys, oc_scoreboard scoreboard);
     this.vif        = vif;
+    this.sys        = sys;
     this.scoreboard = scoreboard;
     ready           = new();
+  endfunction
+
+  function bit waiting();
+    return last_valid && !last_ready;
   endfunction
 
   function void idle();
@@ -284,13 +313,32 @@ class oc_list_sink;
       if (!vif.rst_n) begin
         current    = null;
         last_valid = 1'b0;
+        seen.delete();
       end else begin
+        if (vif.tvalid === 1'b1 && !(last_valid && !last_ready)) note_offer();
         check_stable();
         if (vif.tvalid && vif.tready) take(vif.tdata, vif.tdest, vif.tlast);
       end
       vif.tready <= ready.next();
     end
   endtask
+
+  // Carriers come in rising order within a plan, so a list header of the
+  // same superframe at or below the last carrier starts another plan.
+  function void note_offer();
+    list_header_t header = list_header_t'(vif.tdata);
+    int unsigned  carrier = vif.tdest;
+    if (vif.tdata[ListW-1-:4] == KindHeader) begin
+      if (seen.size() == 0 || seen[$].sf != header.sf || int'(carrier) <= seen[$].last_carrier) begin
+        oc_stream_plan plan = new();
+        plan.sf           = header.sf;
+        plan.header_offer = sys.cycle;
+        seen.push_back(plan);
+      end
+      seen[$].last_carrier = carrier;
+    end
+    if (vif.tlast === 1'b1 && seen.size() > 0) seen[$].list_last_offer[carrier] = sys.cycle;
+  endfunction
 
   function void check_stable();
     if ($isunknown(vif.tvalid)) tb_error("list", "tvalid unknown");

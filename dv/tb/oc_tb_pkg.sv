@@ -19,6 +19,7 @@ package oc_tb_pkg;
   `include "oc_ref_model.svh"
   `include "oc_scoreboard.svh"
   `include "oc_stream_sinks.svh"
+  `include "oc_decision_check.svh"
   `include "oc_env.svh"
   `include "oc_test_base.svh"
   `include "oc_tests.svh"

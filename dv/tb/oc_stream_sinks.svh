@@ -80,6 +80,12 @@ class oc_plan_sink;
   // Every plan offered since reset, oldest first
   oc_stream_plan                    seen             [$];
 
+  // Stall from the first offer of the last beat of one plan, or a cycle later
+  bit                               cut_armed;
+  sf_t                              cut_sf;
+  int unsigned                      cut_delay;
+  longint unsigned                  cut_cycle;
+
   // Stall held on the last beat of one plan
   bit                               last_stall_armed;
   sf_t                              last_stall_sf;
@@ -108,12 +114,16 @@ class oc_plan_sink;
   endfunction
 
   task run();
+    fork
+      watch_last();
+    join_none
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         if (current != null) cut_by_reset++;
         current    = null;
         last_valid = 1'b0;
+        cut_armed  = 1'b0;
         offered.delete();
         seen.delete();
       end else begin
@@ -146,6 +156,37 @@ class oc_plan_sink;
     last_stall_sf     = sf;
     last_stall_cycles = cycles;
     last_beat_waited  = 0;
+  endfunction
+
+  // Holds tready low from the cycle in which the last beat of plan sf is
+  // first offered, or from the cycle after with delay 1, until released
+  function void stall_at_last(sf_t sf, int unsigned delay);
+    cut_armed = 1'b1;
+    cut_sf    = sf;
+    cut_delay = delay;
+    cut_cycle = 0;
+  endfunction
+
+  // The stall must act in the cycle of the offer itself, so tready is
+  // lowered in the middle of that cycle, before the block samples it.
+  task watch_last();
+    forever begin
+      @(negedge vif.clk);
+      if (cut_armed && vif.rst_n && vif.tvalid === 1'b1 && vif.tlast === 1'b1 && offers(cut_sf))
+      begin
+        cut_armed  = 1'b0;
+        cut_cycle  = sys.cycle;
+        ready.held = 1'b1;
+        if (cut_delay == 0) vif.tready = 1'b0;
+      end
+    end
+  endtask
+
+  // A record beat belongs to the plan whose header was taken last
+  function bit offers(sf_t sf);
+    plan_header_t header = plan_header_t'(vif.tdata);
+    if (vif.tdata[PlanW-1-:4] == KindHeader) return header.sf == sf;
+    return current != null && current.sf == sf;
   endfunction
 
   function void note_offer();
@@ -275,6 +316,13 @@ class oc_list_sink;
   // Every plan offered since reset, oldest first
   oc_stream_plan                       seen             [$];
 
+  // Stall from the first offer of the last beat of one carrier's list
+  bit                                  cut_armed;
+  sf_t                                 cut_sf;
+  int unsigned                         cut_carrier;
+  int unsigned                         cut_delay;
+  longint unsigned                     cut_cycle;
+
   logic                                last_valid;
   logic                                last_ready;
   logic                                last_end;
@@ -308,11 +356,15 @@ class oc_list_sink;
   endfunction
 
   task run();
+    fork
+      watch_last();
+    join_none
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         current    = null;
         last_valid = 1'b0;
+        cut_armed  = 1'b0;
         seen.delete();
       end else begin
         if (vif.tvalid === 1'b1 && !(last_valid && !last_ready)) note_offer();
@@ -322,6 +374,35 @@ class oc_list_sink;
       vif.tready <= ready.next();
     end
   endtask
+
+  // Holds tready low from the cycle in which the last beat of the list of
+  // carrier is first offered in plan sf, or from the cycle after with delay 1
+  function void stall_at_last(sf_t sf, int unsigned carrier, int unsigned delay);
+    cut_armed   = 1'b1;
+    cut_sf      = sf;
+    cut_carrier = carrier;
+    cut_delay   = delay;
+    cut_cycle   = 0;
+  endfunction
+
+  task watch_last();
+    forever begin
+      @(negedge vif.clk);
+      if (cut_armed && vif.rst_n && vif.tvalid === 1'b1 && vif.tlast === 1'b1 &&
+          vif.tdest == cut_carrier && offers(cut_sf)) begin
+        cut_armed  = 1'b0;
+        cut_cycle  = sys.cycle;
+        ready.held = 1'b1;
+        if (cut_delay == 0) vif.tready = 1'b0;
+      end
+    end
+  endtask
+
+  function bit offers(sf_t sf);
+    list_header_t header = list_header_t'(vif.tdata);
+    if (vif.tdata[ListW-1-:4] == KindHeader) return header.sf == sf;
+    return current != null && current.sf == sf;
+  endfunction
 
   // Carriers come in rising order within a plan, so a list header of the
   // same superframe at or below the last carrier starts another plan.

@@ -185,6 +185,10 @@ task automatic run_test(oc_env env);
       oc_test_vbdc_drop t = new(env);
       test = t;
     end
+    "stall_last_beat": begin
+      oc_test_stall_last_beat t = new(env);
+      test = t;
+    end
     "worst_plan": begin
       oc_test_worst_plan t = new(env);
       test = t;

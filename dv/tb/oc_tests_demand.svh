@@ -1540,3 +1540,282 @@ class oc_test_vbdc_drop extends oc_test_demand;
   endtask
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Both sinks stall on the last beats of a plan across the next plan's target
+// -----------------------------------------------------------------------------
+class oc_test_stall_last_beat extends oc_test_demand;
+
+  localparam int unsigned Terminals   = 64;
+  localparam int unsigned LastCarrier = 3;
+  localparam int unsigned ReleaseUnit = 100;
+  localparam int unsigned HoldMargin  = 16;
+  localparam int unsigned CarrierClass[LastCarrier+1] = '{1, 2, 2, 3};
+
+  // Each stall, and the ingest hold of the plan started during it
+  longint unsigned stall_first  [$];
+  longint unsigned stall_last   [$];
+  int unsigned     stalled_hold [$];
+  sf_t             stalled_sf   [$];
+
+  function new(oc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    cfg.lead       = 2;
+    cfg.min_lead   = 1;
+    cfg.plan_ready = 100;
+    cfg.list_ready = 100;
+    cfg.stall_ppm  = 0;
+  endfunction
+
+  function void hold_sinks(bit hold);
+    env.plan_sink.ready.held = hold;
+    env.list_sink.ready.held = hold;
+  endfunction
+
+  task send_backlogs(int unsigned count);
+    for (int unsigned i = 0; i < count; i++)
+      send_vbdc(urand_range(0, Terminals - 1), urand_range(500, 6000));
+    env.ingest.stop();
+  endtask
+
+  // Polls until no plan computes and NEXT_TARGET is next
+  task wait_computed(sf_t next, string what);
+    logic            [31:0] status;
+    logic            [31:0] target;
+    longint unsigned        begin_cycle = env.sys.cycle;
+    forever begin
+      env.read_reg(RegStatus, status);
+      env.read_reg(RegNextTarget, target);
+      if (!status[2] && target[SfW-1:0] == next) return;
+      if (env.sys.cycle - begin_cycle > longint'(NumUnits) * cfg.tick_cycles) begin
+        tb_error("stall", $sformatf(
+                 "%s: NEXT_TARGET %06h STATUS %02h, want %06h with no plan computing",
+                 what,
+                 target[SfW-1:0],
+                 status[7:0],
+                 next
+                 ));
+        return;
+      end
+      repeat (16) @(posedge env.sys.clk);
+    end
+  endtask
+
+  // Plans of three consecutive superframes: the held plan, the late plan and
+  // the third. Both sinks hold the held plan's first beats until the late
+  // plan has been computed behind it, since with ready sinks the held plan
+  // would leave long before. They then take every beat until the held plan's
+  // last beats are offered and stall from there across the late plan's
+  // target. A delay of 1 starts a stream's stall a cycle after that offer.
+  task episode(int unsigned plan_delay, int unsigned list_delay);
+    oc_plan_txn             late_plan;
+    oc_plan_txn             third_plan;
+    oc_decision_record      decision;
+    sf_t                    held_sf;
+    sf_t                    late_sf;
+    sf_t                    third_sf;
+    sf_t                    computing;
+    longint unsigned        dropped_before;
+    longint unsigned        cra_only_before;
+    longint unsigned        value;
+    longint unsigned        first_offer;
+    longint unsigned        released;
+    longint unsigned        begin_cycle;
+    longint unsigned        late_tick = 0;
+    plan_hold_t             hold;
+    logic            [31:0] status;
+    bit                     ok;
+
+    // Held plan, with both sinks holding from before its start
+    env.wait_window(ok);
+    while (env.window_open() &&
+           (env.scoreboard.expected.num() > 0 || env.scoreboard.list_plan.num() > 0))
+      repeat (16) @(posedge env.sys.clk);
+    if (env.scoreboard.expected.num() > 0 || env.scoreboard.list_plan.num() > 0)
+      tb_error("stall", "a plan was still leaving at the end of the window");
+    held_sf  = env.model.next_target;
+    late_sf  = held_sf + 1'b1;
+    third_sf = held_sf + 2'd2;
+    read_count(CntPlansDropped, dropped_before);
+    read_count(CntPlansCraOnly, cra_only_before);
+    send_backlogs(6);
+    hold_sinks(1'b1);
+    env.check_window_end();
+
+    // Late plan, computed behind the held one
+    @(env.hub.superframe_started);
+    env.wait_plan_computing(computing);
+    if (computing != held_sf)
+      tb_error("stall", $sformatf("plan %06h computing, want %06h", computing, held_sf));
+    send_backlogs(6);
+    @(env.hub.superframe_started);
+    wait_computed(third_sf, "late plan computed");
+    env.predict_through(third_sf);
+    send_backlogs(6);
+
+    // Ready sinks until the last beats, then the stall
+    env.plan_sink.stall_at_last(held_sf, plan_delay);
+    env.list_sink.stall_at_last(held_sf, LastCarrier, list_delay);
+    hold_sinks(1'b0);
+    begin_cycle = env.sys.cycle;
+    while ((env.plan_sink.cut_cycle == 0 || env.list_sink.cut_cycle == 0) &&
+           env.sys.cycle - begin_cycle < 20_000)
+      @(posedge env.sys.clk);
+    if (env.plan_sink.cut_cycle == 0 || env.list_sink.cut_cycle == 0) begin
+      tb_error("stall", $sformatf("last beats of %06h never offered", held_sf));
+      hold_sinks(1'b0);
+      return;
+    end
+    first_offer = (env.plan_sink.cut_cycle < env.list_sink.cut_cycle) ?
+        env.plan_sink.cut_cycle : env.list_sink.cut_cycle;
+
+    // Third plan, started into the freed buffer during the stall
+    @(env.hub.superframe_started);
+    wait_computed(third_sf + 1'b1, "third plan computed");
+    hold = env.monitor.holds[$];
+    if (!env.plan_sink.waiting() || !env.list_sink.waiting())
+      tb_error("stall", "a stream took a beat during the stall");
+    read_count(CntPlansCraOnly, value);
+    if (value != cra_only_before)
+      tb_error("stall", $sformatf("plan %06h aborted to its CRA-only form", third_sf));
+    read_count(CntPlansDropped, value);
+    if (value != dropped_before)
+      tb_error("stall", $sformatf("PLANS_DROPPED rose to %0d during the stall", value));
+
+    // Release once the late plan's superframe has begun
+    while (env.hub.current_sf != late_sf) @(env.hub.superframe_started);
+    while (env.hub.unit < ReleaseUnit) @(posedge env.sys.clk);
+    hold_sinks(1'b0);
+    released = env.sys.cycle;
+    if (released - first_offer <= longint'(NumUnits) * cfg.tick_cycles)
+      tb_error("stall", $sformatf(
+               "stall of %0d cycles, not longer than a superframe", released - first_offer));
+    if (hold.first <= first_offer || hold.first >= released || hold.last == 0)
+      tb_error("stall", $sformatf(
+               "plan %06h held ingest in cycles %0d to %0d, outside the stall from %0d to %0d",
+               third_sf,
+               hold.first,
+               hold.last,
+               first_offer,
+               released
+               ));
+    stall_first.push_back(first_offer);
+    stall_last.push_back(released);
+    stalled_hold.push_back(hold.last - hold.first + 1);
+    stalled_sf.push_back(third_sf);
+
+    // Late plan whole and late, third plan complete
+    env.wait_window(ok);
+    env.wait_emitted(late_sf, late_plan);
+    env.wait_emitted(third_sf, third_plan);
+    foreach (env.monitor.changes[i])
+    if (env.monitor.changes[i].sf == late_sf) late_tick = env.monitor.changes[i].cycle;
+    if (late_plan != null && (late_tick == 0 || late_plan.first_cycle <= late_tick + 3))
+      tb_error("stall", $sformatf(
+               "plan %06h: header taken in cycle %0d, not after its superframe began in cycle %0d",
+               late_sf,
+               late_plan.first_cycle,
+               late_tick
+               ));
+    if (late_plan != null && category_count(late_plan, -1, CatVbdc) == 0)
+      tb_error("stall", $sformatf("plan %06h carries no VBDC burst", late_sf));
+    if (third_plan != null && third_plan.cra_only)
+      tb_error("stall", $sformatf("plan %06h emitted in its CRA-only form", third_sf));
+    env.read_reg(RegIrqStatus, status);
+    if (status[IrqDeadline] || status[IrqDropped])
+      tb_error("stall", $sformatf("IRQ_STATUS %02h after the stall", status[7:0]));
+    if (!env.decisions.latest.exists(late_sf)) begin
+      tb_error("stall", $sformatf("plan %06h never judged", late_sf));
+    end else begin
+      decision = env.decisions.latest[late_sf];
+      if (decision.outcome != OutcomeEmitted || !decision.pinned ||
+          decision.decision.lo != longint'(first_offer) + 1 ||
+          decision.decision.hi != decision.decision.lo)
+        tb_error("stall", $sformatf(
+                 "plan %06h judged %s in %s, want emitted in cycle %0d alone",
+                 late_sf,
+                 decision.outcome.name(),
+                 oc_decision_check::window_string(
+                     decision.decision
+                 ),
+                 first_offer + 1
+                 ));
+    end
+    $display(
+        "stall last beat figure: delays %0d/%0d, last beats of %06h offered in cycles %0d/%0d, %06h decided in cycle %0d and taken in cycle %0d after its tick in cycle %0d, %06h held ingest %0d cycles from cycle %0d, released in cycle %0d",
+        plan_delay, list_delay, held_sf, env.plan_sink.cut_cycle, env.list_sink.cut_cycle,
+        late_sf, first_offer + 1, (late_plan != null) ? late_plan.first_cycle : 0, late_tick,
+        third_sf, hold.last - hold.first + 1, hold.first, released);
+    conservation_point();
+  endtask
+
+  // Quiet superframes with VBDC traffic
+  task run_backlogs(int unsigned count);
+    bit ok;
+    for (int unsigned i = 0; i < count; i++) begin
+      env.wait_window(ok);
+      conservation_point();
+      send_backlogs(6);
+      env.check_window_end();
+      @(env.hub.superframe_started);
+    end
+  endtask
+
+  // Longest ingest hold of the plans started away from every stall
+  function int unsigned longest_free_hold(output int unsigned count);
+    int unsigned longest = 0;
+    count = 0;
+    foreach (env.monitor.holds[i]) begin
+      plan_hold_t hold = env.monitor.holds[i];
+      bit         free = hold.last != 0;
+      foreach (stall_first[j])
+      if (hold.first + NumUnits * cfg.tick_cycles >= stall_first[j] && hold.first <= stall_last[j])
+        free = 1'b0;
+      if (!free) continue;
+      count++;
+      if (hold.last - hold.first + 1 > longest) longest = hold.last - hold.first + 1;
+    end
+    return longest;
+  endfunction
+
+  virtual task body();
+    int unsigned longest;
+    int unsigned count;
+
+    bring_up();
+    stage_modcod_ladder();
+    foreach (CarrierClass[carrier]) env.oc_stage_carrier(carrier, CarrierClass[carrier], 1'b1);
+    for (int unsigned g = 0; g < NumGroups; g++) env.oc_stage_group(g, 2, NumSlots, 1 + g % 4);
+    env.oc_commit(cfg.first_sf);
+    fixed_population(Terminals);
+    env.start_time(cfg.first_sf);
+    run_backlogs(3);
+
+    episode(0, 0);
+    run_backlogs(2);
+    episode(1, 0);
+    run_backlogs(2);
+    episode(0, 1);
+    run_backlogs(3);
+    env.finish();
+
+    longest = longest_free_hold(count);
+    if (count == 0) tb_error("stall", "no plan started away from a stall to compare holds with");
+    foreach (stalled_hold[i])
+    if (stalled_hold[i] > longest + HoldMargin)
+      tb_error("stall", $sformatf(
+               "plan %06h held ingest %0d cycles, over the %0d of %0d plans away from a stall and a margin of %0d",
+               stalled_sf[i],
+               stalled_hold[i],
+               longest,
+               count,
+               HoldMargin
+               ));
+    $display("stall last beat figure: longest hold of %0d plans away from a stall %0d cycles",
+             count, longest);
+  endtask
+
+endclass

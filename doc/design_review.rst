@@ -61,8 +61,10 @@ S3    Realignment moves next_target back and plans     High     next_target is k
       out.                                                      rules absorb the shift.
 S4    An expired RBDC request becomes live again when  Medium   The terminal state keeps an RBDC-live bit, which oc_term unit (24-bit wrap)
       the superframe number wraps after 95 hours.               the scan clears at expiry and a request sets.
-S5    No rule says when a late complete plan is        Medium   A plan whose superframe has begun before its     stall, vbdc_drop, oc_out and oc_alloc units
-      dropped, so designs disagree on its VBDC.                 first beat is dropped on both streams and
+S5    No rule says when a late complete plan is        Medium   A plan whose superframe has begun at its         stall, stall_last_beat, vbdc_drop,
+      dropped, so designs disagree on its VBDC.                 decision (the cycle after the first stream to    oc_out and oc_alloc units
+                                                                reach it offers the last beat of the plan
+                                                                before) is dropped on both streams and
                                                                 counted. The next scan settles only an emitted
                                                                 plan and waits for the decision, so the VBDC
                                                                 grants of a dropped plan stay in the backlogs

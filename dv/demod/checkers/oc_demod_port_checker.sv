@@ -95,12 +95,13 @@ module oc_demod_port_checker
       && !s_axil_rvalid && !irq)
   else $error("%m: output active in reset");
 
+  // Only the VALID inputs, since READY may take any value in reset (AMBA AXI
+  // and ACE Protocol Specification, section A3.1.2, and AXI4-Stream alike).
   a_inputs_quiet_in_reset :
   assert property (@(posedge clk) in_reset && !rst_n |->
-      !s_sample_tvalid && !s_list_tvalid && !m_burst_tready && !m_report_tready
-      && !s_axil_awvalid && !s_axil_wvalid && !s_axil_arvalid && !s_axil_bready
-      && !s_axil_rready)
-  else $error("%m: input active in reset");
+      !s_sample_tvalid && !s_list_tvalid && !s_axil_awvalid && !s_axil_wvalid
+      && !s_axil_arvalid)
+  else $error("%m: input valid in reset");
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

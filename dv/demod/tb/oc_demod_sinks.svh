@@ -17,6 +17,9 @@ class oc_demod_ready_source;
   // Holds the stream until the test releases it
   bit              held;
 
+  // Keeps ready high through reset, which AXI allows
+  bit              high_in_reset;
+
   function bit next();
     if (held) begin
       held_cycles++;
@@ -60,7 +63,7 @@ class oc_demod_burst_sink;
   task run();
     forever begin
       @(posedge vif.clk);
-      vif.tready <= vif.rst_n && ready.next();
+      vif.tready <= (vif.rst_n || ready.high_in_reset) && ready.next();
     end
   endtask
 
@@ -86,7 +89,7 @@ class oc_demod_report_sink;
   task run();
     forever begin
       @(posedge vif.clk);
-      vif.tready <= vif.rst_n && ready.next();
+      vif.tready <= (vif.rst_n || ready.high_in_reset) && ready.next();
     end
   endtask
 

@@ -33,6 +33,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_reset t = new(env);
       test = t;
     end
+    "reset_ready": begin
+      oc_demod_test_reset_ready t = new(env);
+      test = t;
+    end
     "first_access": begin
       oc_demod_test_first_access t = new(env);
       test = t;

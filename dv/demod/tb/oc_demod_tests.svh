@@ -174,6 +174,97 @@ class oc_demod_test_reset extends oc_demod_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Resets with every READY input high
+// -----------------------------------------------------------------------------
+// AXI constrains only the VALID inputs in reset, so BREADY, RREADY and the
+// ready of both output sinks stay high through each reset here while every
+// VALID input is low. A reset of three cycles after a normal start is
+// followed by a read of ID in the first cycle after it, and two more fall in
+// mid-traffic.
+class oc_demod_test_reset_ready extends oc_demod_test;
+
+  localparam int unsigned MidResets = 2;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    env.plan.class_of[0]  = 0;
+    env.plan.class_of[9]  = 1;
+    env.plan.class_of[40] = 0;
+    env.plan.span_slots   = 4;
+    env.plan.esn0_db      = '{12.0};
+    for (int c = 0; c < Carriers; c++) env.channel.set_level(c, 12.0);
+    env.axil.ready_percent = 100;
+    superframes = 2;
+  endfunction
+
+  // Released on a falling edge, as the environment does
+  task ready_reset(int unsigned cycles);
+    env.burst_sink.ready.high_in_reset  = 1'b1;
+    env.report_sink.ready.high_in_reset = 1'b1;
+    env.axil_vif.bready <= 1'b1;
+    env.axil_vif.rready <= 1'b1;
+    env.sys.rst_n       <= 1'b0;
+    repeat (cycles) @(posedge env.sys.clk);
+    @(negedge env.sys.clk);
+    env.sys.rst_n <= 1'b1;
+    env.resets++;
+  endtask
+
+  task short_reset();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          aborted;
+    bit          done;
+
+    ready_reset(3);
+    done = 1'b0;
+    fork
+      begin
+        env.axil.read(RegId, data, resp, aborted, 1'b1);
+        done = 1'b1;
+      end
+    join_none
+    @(posedge env.sys.clk);
+    if (!(env.axil_vif.arvalid && env.axil_vif.arready))
+      tb_error("reset_ready", "ID read not taken in the first cycle after reset");
+    while (!done) @(posedge env.sys.clk);
+    if (aborted || resp !== RespOkay || data !== 32'h4F43_4444)
+      tb_error("reset_ready", $sformatf("ID read after reset: rresp %0d data %08h", resp, data));
+  endtask
+
+  virtual task body();
+    configure();
+    repeat (100) @(posedge env.sys.clk);
+    short_reset();
+
+    for (int n = 0; n < MidResets; n++) begin
+      int unsigned reset_at;
+      configure();
+      reset_at = urand_range(30_000, 150_000);
+      fork
+        begin
+          fork
+            env.run_superframes(first_sf + 20 * n, superframes);
+            repeat (reset_at) @(posedge env.sys.clk);
+          join_any
+          disable fork;
+        end
+      join
+      tb_note(0, "reset_ready", $sformatf("reset at cycle %0d", tb_cycle));
+      ready_reset(urand_range(3, 40));
+      @(posedge env.sys.clk);
+    end
+
+    configure();
+    env.run_superframes(first_sf + 20 * MidResets, superframes);
+  endtask
+
+endclass
+
+// -----------------------------------------------------------------------------
 // An access on every input port in the first cycle after reset
 // -----------------------------------------------------------------------------
 class oc_demod_test_first_access extends oc_demod_test;

@@ -6,7 +6,8 @@ typedef enum int {
   FaultSkip,
   FaultSilence,
   FaultIndex,
-  FaultRepeat
+  FaultRepeat,
+  FaultLeap
 } oc_demod_fault_e;
 
 // -----------------------------------------------------------------------------
@@ -36,6 +37,9 @@ class oc_demod_sample_source;
 
   // Every carrier of a class due in the same cycle, without a random phase
   bit                           aligned;
+
+  // Each superframe ends with its last beat instead of lasting its span
+  bit                           short_superframes;
 
   // Per carrier
   int unsigned                  next_symbol  [Carriers];
@@ -128,7 +132,7 @@ class oc_demod_sample_source;
   function void begin_superframe();
     current_sf = sf_numbers.pop_front();
     started    = 1'b1;
-    sf_end     = now + longint'(plan.span_slots) * 1024 * 25;
+    sf_end     = short_superframes ? now : now + longint'(plan.span_slots) * 1024 * 25;
     carriers_left = 0;
     for (int c = 0; c < Carriers; c++) begin
       int unsigned period;
@@ -137,6 +141,8 @@ class oc_demod_sample_source;
       period         = 25 << plan.class_of[c];
       next_symbol[c] = 0;
       end_symbol[c]  = plan.span_symbols(c);
+      leap(c);
+      if (next_symbol[c] >= end_symbol[c]) continue;
       due[c]         = now + 1 + class_delay[plan.class_of[c]];
       if (!aligned) due[c] += urand_range(0, period - 1);
       wheel[due[c] % WheelSize].push_back(c);
@@ -160,8 +166,21 @@ class oc_demod_sample_source;
     return 25 << plan.class_of[carrier];
   endfunction
 
+  // A leap takes the carrier on to the fault's value without spending time,
+  // so the next beat due carries that index
+  function void leap(int unsigned carrier);
+    longint index;
+    index = fault_key(carrier, current_sf, next_symbol[carrier]);
+    while (fault_kind.exists(index) && fault_kind[index] == FaultLeap &&
+           fault_value[index] > next_symbol[carrier]) begin
+      next_symbol[carrier] = fault_value[index];
+      index                = fault_key(carrier, current_sf, next_symbol[carrier]);
+    end
+  endfunction
+
   function void next_of(int unsigned carrier);
     next_symbol[carrier]++;
+    leap(carrier);
     if (next_symbol[carrier] >= end_symbol[carrier] || silent[carrier]) begin
       carriers_left--;
       return;

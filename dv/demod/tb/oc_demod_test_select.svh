@@ -189,6 +189,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_cut_busy t = new(env);
       test = t;
     end
+    "cut_sweep": begin
+      oc_demod_test_cut_sweep t = new(env);
+      test = t;
+    end
     "drain_in_stall": begin
       oc_demod_test_drain_in_stall t = new(env);
       test = t;

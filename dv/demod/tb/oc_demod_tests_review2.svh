@@ -133,3 +133,136 @@ class oc_demod_test_cut_busy extends oc_demod_test;
   endfunction
 
 endclass
+
+// -----------------------------------------------------------------------------
+// Window start on a cut, swept over the cut's offset
+// -----------------------------------------------------------------------------
+// Records come in pairs of slots j and j + 1 on twelve class-0 carriers.
+// Slot j's window runs from its start to the cut at offset x, and the next
+// beat, one class period later, is the start of slot j + 1's window. The cuts
+// cover offsets 8 to 20 and 84 to 96, the end of the UW region among them,
+// and each is used on at least one carrier and pair.
+class oc_demod_test_cut_sweep extends oc_demod_test;
+
+  localparam int unsigned CarrierCount = 12;
+  localparam int unsigned Pairs        = 3;
+  localparam int unsigned FirstSlot    = 10;
+  localparam int unsigned PairStep     = 4;
+  localparam int unsigned CloseBeats   = 16;
+  localparam real         Level        = 25.0;
+
+  int unsigned cuts   [$];
+  int unsigned cut_of [CarrierCount][Pairs];
+  int unsigned tid;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    for (int c = 0; c < CarrierCount; c++) begin
+      env.plan.class_of[c] = 0;
+      env.channel.set_level(c, Level);
+    end
+    env.plan.span_slots           = FirstSlot + PairStep * (Pairs - 1) + 2;
+    env.samples.short_superframes = 1'b1;
+    first_sf                      = 24'h0CC000;
+    for (int unsigned x = 8; x <= 20; x++) cuts.push_back(x);
+    for (int unsigned x = 84; x <= 96; x++) cuts.push_back(x);
+    for (int k = 0; k < Pairs; k++)
+      for (int c = 0; c < CarrierCount; c++) cut_of[c][k] = cuts[(k * CarrierCount + c) % cuts.size()];
+  endfunction
+
+  virtual task configure();
+    env.set_window(8);
+    env.set_modcod(0, 0, modcod_word(0, 12));
+    env.write(RegBank0Epoch, 32'h8000_0000);
+  endtask
+
+  // Bursts without timing or frequency offset
+  function oc_demod_list pair_list(int unsigned carrier);
+    oc_demod_list list;
+    list          = new();
+    list.carrier  = carrier;
+    list.sf       = first_sf;
+    list.epoch    = 0;
+    list.class_id = 0;
+    list.beats.push_back(oc_demod_list::header(first_sf, 0, 0, 2 * Pairs));
+    for (int k = 0; k < Pairs; k++)
+      for (int unsigned slot = FirstSlot + PairStep * k; slot <= FirstSlot + PairStep * k + 1;
+           slot++) begin
+        oc_demod_burst_truth burst;
+        burst        = env.channel.draw_burst(carrier, first_sf, slot, 0, 8, Level);
+        burst.timing = 0.0;
+        burst.freq   = 0.0;
+        burst.tid    = tid++;
+        burst.modcod = 0;
+        env.channel.add_burst(burst);
+        list.beats.push_back(oc_demod_list::record(burst.tid, slot, 0));
+      end
+    return list;
+  endfunction
+
+  // Leaps from each window's last beat to the next window's first. The next
+  // superframe sends a few beats on every carrier to close the bank.
+  function void plan_beats(int unsigned carrier);
+    int unsigned end_symbol;
+    end_symbol = env.plan.span_symbols(carrier);
+    env.samples.add_fault(carrier, first_sf, 0, FaultLeap, 1024 * FirstSlot + 8);
+    for (int k = 0; k < Pairs; k++) begin
+      int unsigned slot;
+      int unsigned next;
+      slot = FirstSlot + PairStep * k;
+      next = k + 1 < Pairs ? 1024 * (slot + PairStep) + 8 : end_symbol;
+      env.samples.add_fault(carrier, first_sf, 1024 * slot + cut_of[carrier][k] + 1, FaultLeap,
+                            1024 * (slot + 1) + 8);
+      env.samples.add_fault(carrier, first_sf, 1024 * (slot + 1) + 985, FaultLeap, next);
+    end
+    env.samples.add_fault(carrier, first_sf + 1, CloseBeats, FaultLeap, end_symbol);
+  endfunction
+
+  virtual task body();
+    int unsigned  numbers[$];
+    oc_demod_list built  [$];
+    configure();
+    for (int c = 0; c < CarrierCount; c++) begin
+      built.push_back(pair_list(c));
+      plan_beats(c);
+    end
+    numbers = '{first_sf, first_sf + 1};
+    env.run_built(numbers, built);
+  endtask
+
+  // Slot j ends with GAP and slot j + 1 is served in full
+  virtual function void check();
+    for (int k = 0; k < Pairs; k++)
+      for (int c = 0; c < CarrierCount; c++) begin
+        oc_demod_outcome_t cut;
+        oc_demod_outcome_t next;
+        int unsigned       slot;
+        int unsigned       x;
+        bit                cut_seen;
+        bit                next_seen;
+        slot      = FirstSlot + PairStep * k;
+        x         = cut_of[c][k];
+        cut_seen  = env.measure.find_outcome(c, first_sf, slot, cut);
+        next_seen = env.measure.find_outcome(c, first_sf, slot + 1, next);
+        tb_figure($sformatf("cut_sweep_x_%0d", x),
+                  $sformatf("carrier %0d slot %0d %s, slot %0d header %s trailer %s %0d LLR beats",
+                            c, slot, cut_seen ? status_name(cut.status) : "none", slot + 1,
+                            next_seen ? status_name(next.header_status) : "none",
+                            next_seen ? status_name(next.status) : "none",
+                            next_seen ? next.written : 0));
+        if (!cut_seen || cut.status != StatusGap)
+          tb_error("cut_sweep", $sformatf("cut at %0d, carrier %0d slot %0d: trailer %s, want GAP",
+                                          x, c, slot, cut_seen ? status_name(cut.status) : "none"));
+        if (!next_seen || next.header_status != StatusOk || next.status != StatusOk ||
+            next.written != DataSymbols)
+          tb_error("cut_sweep", $sformatf(
+                   "cut at %0d, carrier %0d slot %0d: header %s, trailer %s, %0d LLR beats, want OK",
+                   x, c, slot + 1, next_seen ? status_name(next.header_status) : "none",
+                   next_seen ? status_name(next.status) : "none", next_seen ? next.written : 0));
+      end
+  endfunction
+
+endclass

@@ -1,5 +1,5 @@
 # =============================================================================
-# constraints.sdc : 400 MHz clock and port timing
+# constraints.sdc : 400 MHz clock and unit port budgets
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -7,31 +7,65 @@
 # -----------------------------------------------------------------------------
 # Times are in picoseconds, the unit of the ASAP7 standard cell libraries.
 set clock_period 2500
-set port_share   0.2
-set port_min     50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # -----------------------------------------------------------------------------
+# Budgets
+# -----------------------------------------------------------------------------
+# Each unit is laid out alone, so its port delays stand in for its neighbours.
+# Every net between two units has a deadline after the clock edge. The driving
+# unit must have the net valid by then, and the receiving unit sees it one
+# top-level wire later. The wire figure also covers the skew between the
+# clock pins of two units.
+set top_wire    100
+
+# A net driven from a register of its unit
+set plain_ready 1200
+
+# A net that feeds a path straight through the next unit is driven early,
+# so that the path through and the wire after it still fit in the period.
+set chain_ready 800
+set in_to_out   800
+set through_ready [expr {$chain_ready + $top_wire + $in_to_out}]
+
+# Nets that enter a path through a unit, and the outputs of those paths. Each
+# name is an output of one unit and an input of another, or a port of the top.
+set chain_nets   {burst.rsp burst.rsp_valid plan.abort plan.hold
+                  termcmd.req_valid scan.req_valid rst_n}
+set through_nets {burst.req burst.req_valid events.unplaced scan.req_ready
+                  plan.term_drained termcmd.req_ready s_ingest_tready
+                  s_axil_awready s_axil_wready s_axil_arready
+                  m_plan_tvalid m_list_tvalid}
+
+# -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# The logic outside a port may take up to a fifth of the cycle, the share that
-# a block-level budget gives the neighbouring unit.
-set input_max  [expr {$clock_period * $port_share}]
-set output_max [expr {$clock_period * $port_share}]
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max [expr {$plain_ready + $top_wire}] -clock clk $data_inputs
+set_output_delay -max [expr {$clock_period - $plain_ready}] -clock clk [all_outputs]
+
+foreach {nets ready} [list $chain_nets $chain_ready $through_nets $through_ready] {
+  foreach net $nets {
+    set inputs  [get_ports -quiet $net -filter "direction == input"]
+    set outputs [get_ports -quiet $net -filter "direction == output"]
+    if {[llength $inputs] > 0} {
+      set_input_delay -max [expr {$ready + $top_wire}] -clock clk $inputs
+    }
+    if {[llength $outputs] > 0} {
+      set_output_delay -max [expr {$clock_period - $ready}] -clock clk $outputs
+    }
+  }
+}
 
 # The earliest input changes one clock-to-output delay and a short wire after
 # the edge, about 50 ps at the fast corner. Outputs must hold for as long, so
 # that both sides of a port between two units meet the same figure.
-set input_min  $port_min
-set output_min [expr {-$port_min}]
+set port_min 50
 
-set data_inputs [all_inputs -no_clocks]
-
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -min $port_min -clock clk $data_inputs
+set_output_delay -min [expr {-$port_min}] -clock clk [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset

@@ -112,9 +112,10 @@ module oc_mcs_decide
   // These lag the tables by up to three cycles. The tables are stable from
   // the bank swap to the end of the scan, and every value is read at least
   // four stages after the snapshot enters, so no snapshot sees a mixture. The
-  // payloads are registered on entry, because they arrive late from the
-  // command unit and feed two trees of compares.
+  // payloads and the requirements of the robust pick are registered on entry,
+  // because they arrive late from the command unit and feed trees of compares.
   payload_t    [NumModcods-1:0] payload_q;
+  esn0_t       [NumModcods-1:0] esn0_req_q;
   level_t      [NumModcods-1:0] threshold;
   level_t      [NumModcods-1:0] threshold_q;
   logic        [NumModcods-1:0] enabled;
@@ -138,7 +139,7 @@ module oc_mcs_decide
       robust_leaf[m].valid    = enabled[m];
       robust_leaf[m].modcod   = modcod_t'(m);
       robust_leaf[m].payload  = payload_q[m];
-      robust_leaf[m].esn0_req = modcod_esn0_req[m];
+      robust_leaf[m].esn0_req = esn0_req_q[m];
     end
 
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -157,6 +158,7 @@ module oc_mcs_decide
 
   always_ff @(posedge clk) begin
     payload_q        <= modcod_payload;
+    esn0_req_q       <= modcod_esn0_req;
     threshold_q      <= threshold;
     enabled_q        <= enabled;
     has_carrier_q    <= has_carrier;

@@ -59,13 +59,13 @@ foreach {nets ready} [list $chain_nets $chain_ready $through_nets $through_ready
   }
 }
 
-# Every output must hold until 300 ps after the clock edge at its unit's clock
+# Every output must hold until 150 ps after the clock edge at its unit's clock
 # pin, and every input may change that early, so both sides of a net meet the
 # same figure. A unit with a shallow clock tree pads its outputs to meet it. A
-# smaller figure would make the unit with the deepest tree (oc_alloc, up to
-# 710 ps at the slow corner) pad every input with hold buffers, which take the
-# setup time of its input paths.
-set port_min 300
+# smaller figure makes the unit with the deepest tree (oc_alloc, some 600 ps at
+# the slow corner) pad every input with hold buffers, which take the setup
+# time of its input paths.
+set port_min 150
 
 set_input_delay  -min $port_min -clock clk $data_inputs
 set_output_delay -min [expr {-$port_min}] -clock clk [all_outputs]

@@ -70,7 +70,7 @@ endif
 # Repair aims a little past zero at both checks, because the routed wires are
 # extracted after the last repair, which only saw global routes.
 export SETUP_SLACK_MARGIN = 30
-export HOLD_SLACK_MARGIN  = 15
+export HOLD_SLACK_MARGIN  = 25
 
 # -----------------------------------------------------------------------------
 # Reports

@@ -59,13 +59,13 @@ foreach {nets ready} [list $chain_nets $chain_ready $through_nets $through_ready
   }
 }
 
-# Every output must hold until 150 ps after the clock edge at its unit's clock
+# Every output must hold until 200 ps after the clock edge at its unit's clock
 # pin, and every input may change that early, so both sides of a net meet the
 # same figure. A unit with a shallow clock tree pads its outputs to meet it. A
-# smaller figure makes the unit with the deepest tree (oc_alloc, some 600 ps at
-# the slow corner) pad every input with hold buffers, which take the setup
-# time of its input paths.
-set port_min 150
+# smaller figure makes the units with the deepest trees (oc_place and
+# oc_alloc, 500 to 600 ps at the slow corner) pad their inputs with hold
+# buffers, which take the setup time of the input paths.
+set port_min 200
 
 set_input_delay  -min $port_min -clock clk $data_inputs
 set_output_delay -min [expr {-$port_min}] -clock clk [all_outputs]

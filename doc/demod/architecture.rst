@@ -38,8 +38,8 @@ oc_demod_regs   Registers, two MODCOD banks with first-epoch     AXI4-Lite slave
                 tags and reference counts, counters              interrupt
 oc_demod_plan   Burst table of 18 superframe banks, list state   List intake and checks, slot store, lookups, LATE and
                 per bank and carrier                             NO_EPOCH bursts, bank close with its sweep
-oc_demod_ingest Window state of 64 carriers, UW-region queue     TUSER checks, window start with W latched, ring writes,
-                                                                 gaps, overruns, class-priority region queue
+oc_demod_ingest Window state and held starts of 64 carriers,    TUSER checks, window start with W latched, ring writes,
+                UW-region queue                                  gaps, overruns, class-priority region queue
 oc_demod_ring   Sample rings, 64 carriers by 128 beats           One write per cycle, a read port per bank, the UW engine
                                                                  winning a conflict on its carrier pair
 oc_demod_uw     Candidate accumulators, estimate array           UW search over 4W + 1 candidates, detection, timing,
@@ -102,23 +102,52 @@ per carrier, and a beat goes to ring address count mod 128 in the bank of
 its carrier pair and count parity. Read positions are never reset at a window
 start, because the tail of one burst can still be unread when the next window
 opens. A write that would reach the oldest beat still needed, either the
-start of a queued UW region or the symbol pipeline's tail, is an overrun.
+start of the carrier's queued UW region or the symbol pipeline's tail, is an
+overrun.
 
 When the last beat of a UW region is stored, the region enters a queue that
 serves class 0 first and keeps arrival order within a class. A window cut
 before that point still queues an entry marked as skipped, so the burst keeps
-its place in its carrier's order.
+its place in its carrier's order. A carrier has at most one region in the
+queue or the UW engine, and each queued region keeps its fields from its
+push. A window can start while its carrier's last region is still queued or
+searched, because it queues its own region only after that one has been
+decided. A carrier's bursts alternate between two halves of the burst store,
+and a window dropped by its lookup gives its half back, so a new window never
+writes the half of a region that is still queued.
 
 A skip that lands on the next window's first beat cuts the open window and
-starts the next one with the same beat. The old window's end leaves in the
-next cycle, ahead of other ends, and its skipped region is queued with it
-when the UW region was not reached. For that cycle the stored count shown to
-the symbol pipeline leaves out the new beat, so the pipeline has the old
-window's end before it can read past it. Each queued region keeps its fields
-from its push, and a carrier's bursts alternate between two halves of the
-burst store, so the new window cannot overwrite the old region. The cut is
-refused while the old window's lookup is unanswered or its region is still
-queued or searched, which a carrier kept at its class rate never meets.
+starts the next one with the same beat. This needs the old window's burst to
+be known and the old window to have queued its region, or not to have reached
+it while no earlier region of the carrier is out. The old window's end leaves
+in the next cycle, ahead of other ends, and its skipped region is queued with
+it when the UW region was not reached. For that cycle the stored count shown
+to the symbol pipeline leaves out the new beat, so the pipeline has the old
+window's end before it can read past it.
+
+Any other window start that finds the last window of its carrier unsettled is
+held. That window is unsettled while its lookup is unanswered or while its
+region or end has not been sent. This lasts until the lookup answers and the
+region and end servers, which take one carrier per cycle, reach the carrier,
+except when an earlier region of the carrier is still out. The old window
+must then wait for that region to be decided before it queues its own. The
+held start ends an open window with GAP and stores its own beats from its
+first beat on. It keeps its base, W, class, superframe and slot, and notes
+when its UW region is reached or its window ends. The pipeline is shown the
+held start's base as the carrier's stored count, so an end that the old
+window has still to send comes before the held beats. When the old window has
+sent its region and end, or has been dropped, the held start is promoted. It
+then takes the window state and makes its lookup, later than a window started
+at once by the length of the hold. One held start is promoted per cycle, the
+lowest carrier first, in a cycle without a window start.
+
+A held start stores the same beats as a window started at once, and the
+oldest beat still needed stays the old region's start or the pipeline's tail,
+so holding adds nothing to a ring's occupancy.
+
+A window start that comes while its carrier still holds one takes its place.
+The earlier held start is dropped with its beats, and its record leaves with
+status GAP at the bank close.
 
 3.3 UW Engine
 -------------

@@ -50,6 +50,27 @@ module oc_demod_ingest
     return SymbolW'((SlotsPerSf * 1024) >> class_id);
   endfunction
 
+  // Lowest carrier of a set, one-hot, from a prefix of ORs
+  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] due);
+    logic [Carriers-1:0] below;
+    below = due;
+    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
+    return due & ~(below << 1);
+  endfunction
+
+  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
+    logic [CarrierW-1:0] index;
+    index = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (one_hot[c]) begin
+        index = index | CarrierW'(c);
+      end
+    end
+    return index;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Take stage
   // ---------------------------------------------------------------------------
@@ -131,10 +152,13 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   // active:   a window exists, from its start until its end and region are sent
   // hit:      the lookup answered with a burst that could reserve
-  // storing:  beats of the window go into the ring
+  // storing:  beats of the open window go into the ring, the held start's
+  //           window while one is held
   // reached:  the last beat of the UW region is stored
   // ended:    the window ended, status holds why
   // turn:     half of the burst store that holds the window's burst
+  // held:     a window start waits for the last window to send its region and
+  //           end, with its own base, W, class, reached flag and status
   logic [Carriers-1:0] active;
   logic [Carriers-1:0] hit;
   logic [Carriers-1:0] storing;
@@ -144,6 +168,8 @@ module oc_demod_ingest
   logic [Carriers-1:0] end_sent;
   logic [Carriers-1:0] busy;
   logic [Carriers-1:0] turn;
+  logic [Carriers-1:0] held;
+  logic [Carriers-1:0] held_reached;
   logic [ StatusW-1:0] status           [Carriers];
   logic [ WindowW-1:0] latched          [Carriers];
   logic [  ClassW-1:0] class_of         [Carriers];
@@ -151,6 +177,22 @@ module oc_demod_ingest
   logic [ SymbolW-1:0] next_symbol      [Carriers];
   logic [  CountW-1:0] base             [Carriers];
   logic [  CountW-1:0] stored           [Carriers];
+  logic [  CountW-1:0] shown            [Carriers];
+  logic [  CountW-1:0] held_base        [Carriers];
+  logic [ WindowW-1:0] held_window      [Carriers];
+  logic [  ClassW-1:0] held_class       [Carriers];
+  logic [ StatusW-1:0] held_status      [Carriers];
+
+  // Fields of the region in the queue or the UW engine, from its push
+  typedef struct packed {
+    logic [CountW-1:0]  base;
+    logic [WindowW-1:0] window;
+    logic               skip;
+    logic [StatusW-1:0] status;
+    logic               turn;
+  } region_entry_t;
+
+  region_entry_t entry[Carriers];
 
   // ---------------------------------------------------------------------------
   // Beat rules
@@ -166,8 +208,11 @@ module oc_demod_ingest
   logic                follow;
   logic                gap;
   logic                at_start;
+  logic                opening;
   logic                start;
   logic                restart;
+  logic                hold;
+  logic                replace;
   logic                store;
   logic                at_region_last;
   logic                at_window_last;
@@ -178,13 +223,17 @@ module oc_demod_ingest
   logic [ SymbolW-1:0] beat_next_symbol;
   logic                beat_free;
   logic                beat_cuttable;
+  logic                beat_held;
+  logic [  CountW-1:0] beat_held_base;
   logic                beat_region_sent;
   logic [  CountW-1:0] beat_base;
   logic [  ClassW-1:0] beat_class;
   logic                beat_turn;
 
-  // A carrier is free for a start when its last window and region are done,
-  // and cuttable when its open window has its answer and no region out
+  // A carrier is free for a start when its last window has sent its region
+  // and end or was dropped, and cuttable when its open window has its answer
+  // and has either sent its region or can still send a skipped one at once.
+  // The W that bounds the open window is the held start's while one is held.
   always_comb begin
     beat_window      = '0;
     beat_stored      = '0;
@@ -193,19 +242,23 @@ module oc_demod_ingest
     beat_next_symbol = '0;
     beat_free        = 1'b0;
     beat_cuttable    = 1'b0;
+    beat_held        = 1'b0;
+    beat_held_base   = '0;
     beat_region_sent = 1'b0;
     beat_base        = '0;
     beat_class       = '0;
     beat_turn        = 1'b0;
     for (int c = 0; c < Carriers; c++) begin
       if (beat_here[c]) begin
-        beat_window      = beat_window | latched[c];
+        beat_window      = beat_window | (held[c] ? held_window[c] : latched[c]);
         beat_stored      = beat_stored | stored[c];
         beat_storing     = beat_storing | storing[c];
         beat_window_sf   = beat_window_sf | window_sf[c];
         beat_next_symbol = beat_next_symbol | next_symbol[c];
-        beat_free        = beat_free | (!active[c] && !busy[c]);
-        beat_cuttable    = beat_cuttable | (hit[c] && (region_sent[c] || !reached[c]) && !busy[c]);
+        beat_free        = beat_free | !active[c];
+        beat_cuttable    = beat_cuttable | (hit[c] && (region_sent[c] || (!reached[c] && !busy[c])));
+        beat_held        = beat_held | held[c];
+        beat_held_base   = beat_held_base | held_base[c];
         beat_region_sent = beat_region_sent | region_sent[c];
         beat_base        = beat_base | base[c];
         beat_class       = beat_class | class_of[c];
@@ -216,13 +269,14 @@ module oc_demod_ingest
 
   // Whether each carrier's ring is full is worked out for all carriers, and
   // the beat's carrier picks its bit, so that no subtraction follows the
-  // carrier's state read.
+  // carrier's state read. The region term takes the queued region's own base,
+  // because the carrier's window can already be the next one.
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
       logic [CountW-1:0] behind_tail;
       logic [CountW-1:0] behind_region;
       behind_tail   = stored[c] - window.tail[c];
-      behind_region = stored[c] - base[c];
+      behind_region = stored[c] - entry[c].base;
       ring_full[c]  = (behind_tail >= RingFull) || (busy[c] && (behind_region >= RingFull));
     end
   end
@@ -239,25 +293,20 @@ module oc_demod_ingest
   assign follow = open && contiguous;
   assign gap = open && !contiguous;
 
-  // A window starts on a carrier whose last window has sent its end and
-  // region, or on the beat that cuts an open window by a skip. The cut sends
-  // the old window's end at once, and its region as skipped when the UW
-  // region was not reached. The cut is refused while the old window's lookup
-  // is unanswered or its region is queued or being searched, because a
-  // carrier holds one window and one region in flight. A refused start leaves
-  // the record in the burst table, where the bank close sweeps it out with
-  // status GAP. A carrier kept at its class rate never meets a refusal, as a
-  // skipped symbol still takes its period. Its windows are then at least 47
-  // beats (1,175 cycles) apart and an end leaves within 64 cycles of the last
-  // beat. A cut beat comes more than 900 symbol periods after the old
-  // window's start or its last UW beat, while a lookup answers within 200
-  // cycles and a region waits for at most about 64 regions of 40 cycles.
+  // Every beat at offset 16 - W of a carrier with a list opens a window. It
+  // starts at once on a free carrier or as a cut, and is held otherwise: its
+  // beats are stored, and its window state and lookup wait until the last
+  // window has sent its region and end. A second opening before that takes
+  // the held start's place and gives its beats back, so the earlier record
+  // stays in the burst table for the bank close.
   assign at_start = offset == WindowStart - OffsetW'(settings.cfg.window);
-  assign start = beat_valid && !bad && lookup.info_present && lookup_room && at_start &&
-      (beat_free || (beat_cuttable && gap));
+  assign opening = beat_valid && !bad && lookup.info_present && at_start && !follow;
+  assign start = opening && lookup_room && !beat_held && (beat_free || (beat_cuttable && gap));
   assign restart = start && gap;
+  assign hold = opening && !start;
+  assign replace = opening && beat_held;
 
-  assign store = (follow || start) && !full;
+  assign store = (follow || start || hold) && !full;
   assign at_region_last = offset == RegionLast + OffsetW'(beat_window);
   assign at_window_last = offset == WindowLast + OffsetW'(beat_window);
 
@@ -275,17 +324,76 @@ module oc_demod_ingest
   always_ff @(posedge clk) begin
     if (store) begin
       ring_carrier <= beat_carrier;
-      ring_addr    <= beat_stored[RingAddrW-1:0];
+      ring_addr    <= replace ? beat_held_base[RingAddrW-1:0] : beat_stored[RingAddrW-1:0];
       ring_data    <= beat_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superframe sweep
+  // ---------------------------------------------------------------------------
+  // Windows left open two superframes behind the input are closed with GAP,
+  // one carrier per cycle.
+  logic [CarrierW-1:0] sweep_index;
+  logic [  SfTagW-1:0] sweep_behind;
+  logic                sweep;
+
+  assign sweep_behind = cur_sf - window_sf[sweep_index];
+  assign sweep = cur_valid && storing[sweep_index] && (sweep_behind >= SfTagW'(2)) &&
+      !sweep_behind[SfTagW-1] && !(beat_valid && (beat_carrier == sweep_index)) &&
+      !(region.done && (region.done_carrier == sweep_index));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_index <= '0;
+    end else begin
+      sweep_index <= sweep_index + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Promotion of held starts
+  // ---------------------------------------------------------------------------
+  // One held start per cycle takes the window state and makes its lookup. It
+  // waits in a cycle with a beat at offset 16 - W, which can start a window
+  // and so takes the lookup queue, and while its own carrier has a beat or is
+  // the one the sweep looks at. Its slot is that of its next symbol index,
+  // which stays inside the slot up to the window's last beat.
+  logic [Carriers-1:0] promote_due;
+  logic [Carriers-1:0] promote_first;
+  logic                promote;
+  logic [CarrierW-1:0] promote_carrier;
+  logic [  SfTagW-1:0] promote_sf;
+  logic [   SlotW-1:0] promote_slot;
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      promote_due[c] = held[c] && !active[c] && !(beat_valid && beat_here[c]) &&
+          (sweep_index != CarrierW'(c));
+    end
+  end
+
+  assign promote_first   = lowest(promote_due);
+  assign promote         = (promote_due != '0) && !(beat_valid && at_start) && lookup_room;
+  assign promote_carrier = index_of(promote_first);
+
+  always_comb begin
+    promote_sf   = '0;
+    promote_slot = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (promote_first[c]) begin
+        promote_sf   = promote_sf | window_sf[c];
+        promote_slot = promote_slot | next_symbol[c][SymbolW-1:OffsetW];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Lookup requests
   // ---------------------------------------------------------------------------
-  // One entry per window start, kept in start order. Entries between head
-  // and issue wait for their answer, those between issue and tail for the
-  // burst table.
+  // One entry per window start or promotion, kept in that order. Entries
+  // between head and issue wait for their answer, those between issue and
+  // tail for the burst table.
   logic [CarrierW-1:0] lookup_carrier[Carriers];
   logic [  SfTagW-1:0] lookup_sf     [Carriers];
   logic [   SlotW-1:0] lookup_slot   [Carriers];
@@ -311,7 +419,7 @@ module oc_demod_ingest
     end else begin
       lookup_head  <= lookup_head + LookupW'(lookup.rsp_valid);
       lookup_issue <= lookup_issue + LookupW'(request_take);
-      lookup_tail  <= lookup_tail + LookupW'(start);
+      lookup_tail  <= lookup_tail + LookupW'(start || promote);
     end
   end
 
@@ -320,6 +428,10 @@ module oc_demod_ingest
       lookup_carrier[lookup_tail[CarrierW-1:0]] <= beat_carrier;
       lookup_sf[lookup_tail[CarrierW-1:0]]      <= beat_sf;
       lookup_slot[lookup_tail[CarrierW-1:0]]    <= beat_symbol[SymbolW-1:OffsetW];
+    end else if (promote) begin
+      lookup_carrier[lookup_tail[CarrierW-1:0]] <= promote_carrier;
+      lookup_sf[lookup_tail[CarrierW-1:0]]      <= promote_sf;
+      lookup_slot[lookup_tail[CarrierW-1:0]]    <= promote_slot;
     end
   end
 
@@ -367,52 +479,10 @@ module oc_demod_ingest
   assign refs.release_bank = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Superframe sweep
-  // ---------------------------------------------------------------------------
-  // Windows left open two superframes behind the input are closed with GAP,
-  // one carrier per cycle.
-  logic [CarrierW-1:0] sweep_index;
-  logic [  SfTagW-1:0] sweep_behind;
-  logic                sweep;
-
-  assign sweep_behind = cur_sf - window_sf[sweep_index];
-  assign sweep = cur_valid && storing[sweep_index] && (sweep_behind >= SfTagW'(2)) &&
-      !sweep_behind[SfTagW-1] && !(beat_valid && (beat_carrier == sweep_index)) &&
-      !(region.done && (region.done_carrier == sweep_index));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_index <= '0;
-    end else begin
-      sweep_index <= sweep_index + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Region and end server
   // ---------------------------------------------------------------------------
-  // The lowest carrier due is served first. Its choice is kept one-hot, from
-  // a prefix of ORs, so that the class and the state updates need no decode.
-  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] due);
-    logic [Carriers-1:0] below;
-    below = due;
-    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
-      below = below | (below << distance);
-    end
-    return due & ~(below << 1);
-  endfunction
-
-  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
-    logic [CarrierW-1:0] index;
-    index = '0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (one_hot[c]) begin
-        index = index | CarrierW'(c);
-      end
-    end
-    return index;
-  endfunction
-
+  // The lowest carrier due is served first. Its choice is kept one-hot, so
+  // that the class and the state updates need no decode.
   logic [Carriers-1:0] push_due;
   logic [Carriers-1:0] end_due;
   logic [Carriers-1:0] push_first;
@@ -490,7 +560,7 @@ module oc_demod_ingest
       window.end_status  <= StatusGap;
     end else if (close) begin
       window.end_carrier <= close_carrier;
-      window.end_count   <= stored[close_carrier];
+      window.end_count   <= shown[close_carrier];
       window.end_status  <= status[close_carrier];
     end
   end
@@ -509,6 +579,7 @@ module oc_demod_ingest
       end_sent    <= '0;
       busy        <= '0;
       turn        <= '0;
+      held        <= '0;
       for (int c = 0; c < Carriers; c++) begin
         stored[c] <= '0;
       end
@@ -519,18 +590,22 @@ module oc_demod_ingest
         logic done_here;
         logic push_here;
         logic close_here;
+        logic promote_here;
         logic full_here;
         logic closing;
+        logic held_now;
 
         // The carrier's own full bit stands for full here, so that the ring
         // check is not gathered and spread again before the update.
-        beat_now    = beat_valid && beat_here[c];
-        full_here   = ring_full[c];
-        answer_here = answer_valid && (answer_carrier == CarrierW'(c));
-        done_here   = region.done && (region.done_carrier == CarrierW'(c));
-        push_here   = push_first[c] && !cut_push;
-        close_here  = close_first[c] && !restart;
-        closing     = beat_now && !start && (gap || (follow && (full_here || at_window_last)));
+        beat_now     = beat_valid && beat_here[c];
+        full_here    = ring_full[c];
+        answer_here  = answer_valid && (answer_carrier == CarrierW'(c));
+        done_here    = region.done && (region.done_carrier == CarrierW'(c));
+        push_here    = push_first[c] && !cut_push;
+        close_here   = close_first[c] && !restart;
+        promote_here = promote_first[c] && promote;
+        closing      = beat_now && !start && (gap || (follow && (full_here || at_window_last)));
+        held_now     = held[c] || (beat_now && hold);
 
         // Window start
         if (beat_now && start) begin
@@ -550,37 +625,72 @@ module oc_demod_ingest
           base[c]        <= stored[c];
         end
 
-        // Beats of an open window
-        if (beat_now && (follow || start) && !full_here) begin
+        // Beats of an open window, which is the held start's while one is held
+        if (beat_now && (follow || start || hold) && !full_here) begin
           stored[c]      <= stored[c] + 1'b1;
           next_symbol[c] <= beat_symbol + 1'b1;
         end
         if (beat_now && follow && !full_here && at_region_last) begin
-          reached[c] <= 1'b1;
+          if (held[c]) begin
+            held_reached[c] <= 1'b1;
+          end else begin
+            reached[c] <= 1'b1;
+          end
         end
         if (closing) begin
           storing[c] <= 1'b0;
-          ended[c]   <= 1'b1;
-          status[c]  <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
-        end else if (done_here && !region.done_detected && storing[c] && region_sent[c]) begin
+          if (held[c]) begin
+            held_status[c] <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
+          end else begin
+            ended[c]  <= 1'b1;
+            status[c] <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
+          end
+        end else if (done_here && !region.done_detected && storing[c] && region_sent[c] &&
+                     !held_now && !(beat_now && start)) begin
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
           status[c]  <= StatusMissed;
         end else if (sweep && (sweep_index == CarrierW'(c))) begin
           storing[c] <= 1'b0;
-          ended[c]   <= 1'b1;
-          status[c]  <= StatusGap;
+          if (held[c]) begin
+            held_status[c] <= StatusGap;
+          end else begin
+            ended[c]  <= 1'b1;
+            status[c] <= StatusGap;
+          end
+        end
+
+        // Held start. One that takes the place of another gives the earlier
+        // one's beats back and stores its own from the same base.
+        if (beat_now && hold) begin
+          held[c]         <= 1'b1;
+          held_reached[c] <= 1'b0;
+          held_status[c]  <= full_here ? StatusOverrun : StatusOk;
+          held_window[c]  <= settings.cfg.window;
+          held_class[c]   <= lookup.info_class;
+          storing[c]      <= !full_here;
+          window_sf[c]    <= beat_sf;
+          next_symbol[c]  <= beat_symbol + 1'b1;
+          if (held[c]) begin
+            stored[c] <= held_base[c] + CountW'(!full_here);
+          end else begin
+            held_base[c] <= stored[c];
+          end
         end
 
         // Lookup answer: a miss or a burst without reservation drops the
-        // window and the beats stored for it
+        // window, gives its half of the burst store back, and takes back the
+        // beats stored for it unless a held start has stored beats after them
         if (answer_here && answer_keep) begin
           hit[c] <= 1'b1;
         end
         if (answer_here && answer_drop) begin
-          active[c]  <= 1'b0;
-          storing[c] <= 1'b0;
-          stored[c]  <= base[c];
+          active[c] <= 1'b0;
+          turn[c]   <= !turn[c];
+          if (!held_now) begin
+            storing[c] <= 1'b0;
+            stored[c]  <= base[c];
+          end
         end
 
         // Region and end sent
@@ -599,13 +709,34 @@ module oc_demod_ingest
         begin
           active[c] <= 1'b0;
         end
+
+        // Promotion of the held start, whose window can already have reached
+        // its UW region or ended
+        if (promote_here) begin
+          held[c]        <= 1'b0;
+          active[c]      <= 1'b1;
+          hit[c]         <= 1'b0;
+          reached[c]     <= held_reached[c];
+          ended[c]       <= !storing[c];
+          region_sent[c] <= 1'b0;
+          end_sent[c]    <= 1'b0;
+          status[c]      <= held_status[c];
+          turn[c]        <= !turn[c];
+          latched[c]     <= held_window[c];
+          class_of[c]    <= held_class[c];
+          base[c]        <= held_base[c];
+        end
       end
     end
   end
 
+  // While a start is held the pipeline is shown its base, so that an end the
+  // last window has still to send is never behind a count shown before it.
+  // The stored count passes a single multiplexer on its way to the pipeline.
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      window.stored[c] = cut[c] ? base[c] : stored[c];
+      shown[c] = (held[c] || cut[c]) ? (held[c] ? held_base[c] : base[c]) : stored[c];
+      window.stored[c] = shown[c];
     end
   end
 
@@ -613,8 +744,8 @@ module oc_demod_ingest
   // Burst store
   // ---------------------------------------------------------------------------
   // The burst of a window stays here from its answer to its region. A
-  // carrier's windows take turns in two halves, because the window started
-  // by a cut can be answered while the old window's skipped region is queued.
+  // carrier's windows take turns in two halves, because a window can be
+  // answered while the last window's region is queued.
   logic pop;
   logic [ClassW-1:0] pop_class;
   logic [CarrierW-1:0] pop_carrier;
@@ -668,18 +799,9 @@ module oc_demod_ingest
   // ---------------------------------------------------------------------------
   // Region entries
   // ---------------------------------------------------------------------------
-  // A region's fields are kept from its push, since a cut lets the carrier's
-  // next window start while the region is queued. Each carrier writes its
-  // own entry from its own state, so that the push needs no address decode.
-  typedef struct packed {
-    logic [CountW-1:0]  base;
-    logic [WindowW-1:0] window;
-    logic               skip;
-    logic [StatusW-1:0] status;
-    logic               turn;
-  } region_entry_t;
-
-  region_entry_t entry[Carriers];
+  // A region's fields are kept from its push, since the carrier's next window
+  // can start while the region is queued. Each carrier writes its own entry
+  // from its own state, so that the push needs no address decode.
   region_entry_t region_entry;
 
   always_ff @(posedge clk) begin

@@ -5,7 +5,9 @@
 module oc_demod_ingest_checker
   import oc_demod_pkg::*;
 #(
-    parameter int unsigned LookupW = $clog2(Carriers) + 1
+    parameter int unsigned LookupW = $clog2(Carriers) + 1,
+    // Region entry of the ingest: base, window, skip, status and turn
+    parameter int unsigned EntryW  = CountW + WindowW + 1 + StatusW + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +22,10 @@ module oc_demod_ingest_checker
     input logic [Carriers-1:0] region_sent,
     input logic [Carriers-1:0] end_sent,
     input logic [Carriers-1:0] busy,
+    input logic [Carriers-1:0] held,
+    input logic [Carriers-1:0] turn,
     input logic [  CountW-1:0] stored     [Carriers],
-    input logic [  CountW-1:0] base       [Carriers],
+    input logic [EntryW-1:0]   region_entry[Carriers],
     input logic [  CountW-1:0] tail       [Carriers],
     input logic [  CountW-1:0] shown      [Carriers],
 
@@ -29,6 +33,9 @@ module oc_demod_ingest_checker
     input logic                beat_carrier_valid,
     input logic [CarrierW-1:0] beat_carrier,
     input logic                start,
+    input logic                hold,
+    input logic                promote,
+    input logic [CarrierW-1:0] promote_carrier,
     input logic                store,
     input logic                answer_keep,
     input logic [CarrierW-1:0] answer_carrier,
@@ -65,6 +72,16 @@ module oc_demod_ingest_checker
 
   localparam logic [CountW-1:0] RingFull = CountW'(RingDepth);
 
+  logic [  CountW-1:0] region_base[Carriers];
+  logic [Carriers-1:0] region_turn;
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      region_base[c] = region_entry[c][EntryW-1-:CountW];
+      region_turn[c] = region_entry[c][0];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sample port
   // ---------------------------------------------------------------------------
@@ -77,11 +94,12 @@ module oc_demod_ingest_checker
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < Carriers; c++) begin : g_carrier
     a_storing_active :
-    assert property (@(posedge clk) disable iff (!rst_n) storing[c] |-> active[c])
+    assert property (@(posedge clk) disable iff (!rst_n) storing[c] |-> active[c] || held[c])
     else $error("%m: carrier %0d stores beats without a window", c);
 
     a_ended_not_storing :
-    assert property (@(posedge clk) disable iff (!rst_n) ended[c] && active[c] |-> !storing[c])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ended[c] && active[c] && !held[c] |-> !storing[c])
     else $error("%m: carrier %0d stores beats after its window ended", c);
 
     a_sent_after_hit :
@@ -106,20 +124,20 @@ module oc_demod_ingest_checker
 
     a_occupancy_region :
     assert property (@(posedge clk) disable iff (!rst_n)
-        busy[c] |-> CountW'(stored[c] - base[c]) <= RingFull)
+        busy[c] |-> CountW'(stored[c] - region_base[c]) <= RingFull)
     else
       $error(
           "%m: carrier %0d ring holds %0d beats past its UW region",
           c,
           $sampled(
-              CountW'(stored[c] - base[c])
+              CountW'(stored[c] - region_base[c])
           )
       );
   end
 
   a_store_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store |-> beat_carrier_valid && (start || storing[beat_carrier]))
+      store |-> beat_carrier_valid && (start || hold || storing[beat_carrier]))
   else $error("%m: beat stored outside a window");
 
   // ---------------------------------------------------------------------------
@@ -128,6 +146,8 @@ module oc_demod_ingest_checker
   logic [Carriers-1:0] kept;
   logic [Carriers-1:0] pushed;
   logic [Carriers-1:0] closed;
+  logic                opened;
+  logic [CarrierW-1:0] opened_carrier;
   logic                cut;
   logic                cut_pushed;
   logic                cut_q;
@@ -135,13 +155,16 @@ module oc_demod_ingest_checker
   logic                own_push;
   logic                own_end;
 
-  // A start on a carrier whose kept window has not sent its region and end
-  // cuts that window, which sends them in the next cycle. The end of a window
-  // closed in the cycle before leaves with the next start's beat, so it counts
-  // as sent for that start.
+  // A window opens at a start or at the promotion of a held start. A start
+  // on a carrier whose kept window has not sent its region and end cuts that
+  // window, which sends them in the next cycle. The end of a window closed in
+  // the cycle before leaves as the next window opens, so it counts as sent
+  // for the old window.
   logic                end_now;
 
-  assign end_now = own_end && (end_carrier == beat_carrier);
+  assign opened = start || promote;
+  assign opened_carrier = start ? beat_carrier : promote_carrier;
+  assign end_now = own_end && (end_carrier == opened_carrier);
   assign cut = start && kept[beat_carrier] &&
       !(pushed[beat_carrier] && (closed[beat_carrier] || end_now));
   assign cut_pushed = pushed[beat_carrier];
@@ -156,10 +179,10 @@ module oc_demod_ingest_checker
       cut_q  <= 1'b0;
     end else begin
       cut_q <= cut;
-      if (start) begin
-        kept[beat_carrier]   <= 1'b0;
-        pushed[beat_carrier] <= 1'b0;
-        closed[beat_carrier] <= 1'b0;
+      if (opened) begin
+        kept[opened_carrier]   <= 1'b0;
+        pushed[opened_carrier] <= 1'b0;
+        closed[opened_carrier] <= 1'b0;
       end
       if (answer_keep) begin
         kept[answer_carrier] <= 1'b1;
@@ -167,7 +190,7 @@ module oc_demod_ingest_checker
       if (own_push) begin
         pushed[push_carrier] <= 1'b1;
       end
-      if (own_end && !(start && end_now)) begin
+      if (own_end && !(opened && end_now)) begin
         closed[end_carrier] <= 1'b1;
       end
     end
@@ -195,9 +218,18 @@ module oc_demod_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n) own_end |-> kept[end_carrier])
   else $error("%m: end of a window without a burst, carrier %0d", $sampled(end_carrier));
 
-  a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy[beat_carrier])
-  else $error("%m: carrier %0d starts a window while a region is out", $sampled(beat_carrier));
+  a_push_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !busy[push_carrier])
+  else $error("%m: carrier %0d queues a region while another is out", $sampled(push_carrier));
+
+  a_start_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !held[beat_carrier])
+  else $error("%m: carrier %0d starts a window past its held start", $sampled(beat_carrier));
+
+  a_promote_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      promote |-> held[promote_carrier] && !active[promote_carrier] && !start)
+  else $error("%m: held start of carrier %0d promoted too early", $sampled(promote_carrier));
 
   a_cut_open :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> storing[beat_carrier])
@@ -265,8 +297,10 @@ module oc_demod_ingest_checker
   localparam int unsigned IntakeStages = 2;
   localparam int unsigned LookupLimit = 200;
 
+  // A held start's lookup counts from its own first beat, not its promotion.
   longint unsigned cycle;
   longint unsigned start_cycle[Carriers];
+  longint unsigned held_cycle [Carriers];
   longint unsigned lookup_age;
 
   always_ff @(posedge clk) begin
@@ -276,6 +310,11 @@ module oc_demod_ingest_checker
       cycle <= cycle + 1;
       if (start) begin
         start_cycle[lookup_tail[CarrierW-1:0]] <= cycle;
+      end else if (promote) begin
+        start_cycle[lookup_tail[CarrierW-1:0]] <= held_cycle[promote_carrier];
+      end
+      if (hold) begin
+        held_cycle[beat_carrier] <= cycle;
       end
     end
   end
@@ -338,6 +377,15 @@ module oc_demod_ingest_checker
   a_push_new :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !queued[push_carrier])
   else $error("%m: carrier %0d queued twice", $sampled(push_carrier));
+
+  // A queued region reads its burst at its pop, so no answer may write that half
+  a_answer_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_keep |-> !(queued[answer_carrier] &&
+                        (region_turn[answer_carrier] == turn[answer_carrier])))
+  else
+    $error("%m: carrier %0d burst written over the burst of its queued region",
+           $sampled(answer_carrier));
 
   a_pop_queued :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,7 +5,7 @@
 bind oc_demod_top oc_demod_ring_monitor u_ring_monitor (
     .clk           (clk),
     .rst_n         (rst_n),
-    .stored        (window.stored),
+    .stored        (u_ingest.stored),
     .tail          (window.tail),
     .end_valid     (window.end_valid),
     .end_carrier   (window.end_carrier),

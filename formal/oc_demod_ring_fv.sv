@@ -15,9 +15,10 @@ module oc_demod_ring_fv
     input logic [CarrierW-1:0] beat_carrier,
     input logic [   BeatW-1:0] beat_data,
 
-    // Window events: start, lookup miss, region queued, region decided
+    // Window events: start, lookup miss, region queued, region decided, held
+    // start, held start dropped, held start promoted
     input logic                event_valid,
-    input logic [         1:0] event_kind,
+    input logic [         2:0] event_kind,
     input logic [CarrierW-1:0] event_carrier,
 
     // Pipeline tail steps
@@ -44,17 +45,14 @@ module oc_demod_ring_fv
 
   typedef logic [PositionW-1:0] position_t;
 
-  typedef enum logic [1:0] {
-    WindowIdle,
-    WindowOpen,
-    WindowQueued
-  } window_e;
-
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     EventStart,
     EventDrop,
     EventPush,
-    EventDone
+    EventDone,
+    EventHold,
+    EventDropHeld,
+    EventPromote
   } event_e;
 
   // Reset is held in the first cycle only, so every trace starts from reset.
@@ -70,11 +68,17 @@ module oc_demod_ring_fv
   // The full rule and the registered write are those of the ingest: a beat is
   // written one cycle after its decision, at its carrier's count modulo the
   // ring depth, and a beat that would reach the pipeline's tail, or the base
-  // of a queued region, is an overrun and is not written.
+  // of a queued region, is an overrun and is not written. A carrier can have
+  // an open window, a held start and a queued region at once, each with its
+  // own base.
   position_t                stored        [NumCarriers];
   position_t                tail          [NumCarriers];
+  position_t                window_base   [NumCarriers];
+  position_t                held_base     [NumCarriers];
   position_t                base          [NumCarriers];
-  window_e                  window_state  [NumCarriers];
+  logic     [NumCarriers-1:0] window_open;
+  logic     [NumCarriers-1:0] held_open;
+  logic     [NumCarriers-1:0] queued;
   position_t                tail_fill     [NumCarriers];
   position_t                region_fill   [NumCarriers];
   logic                     full;
@@ -102,8 +106,7 @@ module oc_demod_ring_fv
   end
 
   assign full = (tail_fill[beat_index] >= position_t'(Depth)) ||
-      ((window_state[beat_index] == WindowQueued) &&
-       (region_fill[beat_index] >= position_t'(Depth)));
+      (queued[beat_index] && (region_fill[beat_index] >= position_t'(Depth)));
   assign store = beat_valid && !full;
   assign overrun = beat_valid && full;
 
@@ -124,19 +127,31 @@ module oc_demod_ring_fv
   logic event_drop;
   logic event_push;
   logic event_done;
+  logic event_hold;
+  logic event_drop_held;
+  logic event_promote;
 
-  assign event_start = event_valid && (event_kind == EventStart);
-  assign event_drop  = event_valid && (event_kind == EventDrop);
-  assign event_push  = event_valid && (event_kind == EventPush);
-  assign event_done  = event_valid && (event_kind == EventDone);
+  assign event_start     = event_valid && (event_kind == EventStart);
+  assign event_drop      = event_valid && (event_kind == EventDrop);
+  assign event_push      = event_valid && (event_kind == EventPush);
+  assign event_done      = event_valid && (event_kind == EventDone);
+  assign event_hold      = event_valid && (event_kind == EventHold);
+  assign event_drop_held = event_valid && (event_kind == EventDropHeld);
+  assign event_promote   = event_valid && (event_kind == EventPromote);
 
+  // A dropped window gives its beats back unless a held start has stored
+  // beats after them. A dropped held start always gives its beats back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      window_open <= '0;
+      held_open   <= '0;
+      queued      <= '0;
       for (int c = 0; c < NumCarriers; c++) begin
-        stored[c]       <= '0;
-        tail[c]         <= '0;
-        base[c]         <= '0;
-        window_state[c] <= WindowIdle;
+        stored[c]      <= '0;
+        tail[c]        <= '0;
+        window_base[c] <= '0;
+        held_base[c]   <= '0;
+        base[c]        <= '0;
       end
     end else begin
       if (store) begin
@@ -146,18 +161,35 @@ module oc_demod_ring_fv
         tail[tail_index] <= tail[tail_index] + 1'b1;
       end
       if (event_start) begin
-        base[event_index]         <= stored[event_index];
-        window_state[event_index] <= WindowOpen;
+        window_base[event_index] <= stored[event_index];
+        window_open[event_index] <= 1'b1;
       end
       if (event_drop) begin
-        stored[event_index]       <= base[event_index];
-        window_state[event_index] <= WindowIdle;
+        window_open[event_index] <= 1'b0;
+        if (!held_open[event_index]) begin
+          stored[event_index] <= window_base[event_index];
+        end
       end
       if (event_push) begin
-        window_state[event_index] <= WindowQueued;
+        base[event_index]        <= window_base[event_index];
+        window_open[event_index] <= 1'b0;
+        queued[event_index]      <= 1'b1;
       end
       if (event_done) begin
-        window_state[event_index] <= WindowIdle;
+        queued[event_index] <= 1'b0;
+      end
+      if (event_hold) begin
+        held_base[event_index] <= stored[event_index];
+        held_open[event_index] <= 1'b1;
+      end
+      if (event_drop_held) begin
+        stored[event_index]    <= held_base[event_index];
+        held_open[event_index] <= 1'b0;
+      end
+      if (event_promote) begin
+        window_base[event_index] <= held_base[event_index];
+        window_open[event_index] <= 1'b1;
+        held_open[event_index]   <= 1'b0;
       end
     end
   end
@@ -195,8 +227,8 @@ module oc_demod_ring_fv
   // The pipeline reads from its tail up to the last beat decided, and the UW
   // engine from its region's base while the region is queued. Neither the
   // ingest nor the pipeline passes the start of a window that is not yet
-  // queued, because its burst is not known to the pipeline before its region
-  // is decided.
+  // queued, or of a held start, because their bursts are not known to the
+  // pipeline before their regions are decided.
   position_t              uw_position;
   position_t              track_position;
   position_t              uw_offset;
@@ -217,17 +249,21 @@ module oc_demod_ring_fv
   assign track_offset = track_position - tail[track_index];
 
   assign tail_legal = !tail_step || ((tail_fill[tail_index] != '0) &&
-      (window_state[tail_index] != WindowOpen || tail[tail_index] != base[tail_index]));
-  assign uw_legal = !uw_valid ||
-      ((window_state[uw_index] == WindowQueued) && (uw_offset < region_fill[uw_index]));
+      (!window_open[tail_index] || tail[tail_index] != window_base[tail_index]) &&
+      (!held_open[tail_index] || tail[tail_index] != held_base[tail_index]));
+  assign uw_legal = !uw_valid || (queued[uw_index] && (uw_offset < region_fill[uw_index]));
   assign track_legal = !track_valid || (track_offset < tail_fill[track_index]);
 
   always_comb begin
     case (event_kind)
-      EventStart: event_legal = window_state[event_index] == WindowIdle;
-      EventPush:  event_legal = window_state[event_index] == WindowOpen;
-      EventDrop:  event_legal = window_state[event_index] == WindowOpen;
-      default:    event_legal = window_state[event_index] == WindowQueued;
+      EventStart:    event_legal = !window_open[event_index] && !held_open[event_index];
+      EventPush:     event_legal = window_open[event_index] && !queued[event_index];
+      EventDrop:     event_legal = window_open[event_index];
+      EventDone:     event_legal = queued[event_index];
+      EventHold:     event_legal = !held_open[event_index];
+      EventDropHeld: event_legal = held_open[event_index];
+      EventPromote:  event_legal = held_open[event_index] && !window_open[event_index];
+      default:       event_legal = 1'b0;
     endcase
   end
 
@@ -280,7 +316,7 @@ module oc_demod_ring_fv
   assign tracked_now = tracked_write ? ring_data : tracked_data;
   assign tracked_in_tail =
       position_t'(tracked_position - tail[tracked_carrier]) < tail_fill[tracked_carrier];
-  assign tracked_in_region = (window_state[tracked_carrier] == WindowQueued) &&
+  assign tracked_in_region = queued[tracked_carrier] &&
       (position_t'(tracked_position - base[tracked_carrier]) < region_fill[tracked_carrier]);
 
   always_ff @(posedge clk) begin
@@ -390,7 +426,7 @@ module oc_demod_ring_fv
       l_write_room :
       assert (!ring_write || position_t'(ring_position - tail[ring_index]) < position_t'(Depth));
       l_write_region_room :
-      assert (!ring_write || window_state[ring_index] != WindowQueued ||
+      assert (!ring_write || !queued[ring_index] ||
               position_t'(ring_position - base[ring_index]) < position_t'(Depth));
       l_write_carrier : assert (!ring_write || 32'(ring_carrier) < NumCarriers);
 
@@ -404,10 +440,20 @@ module oc_demod_ring_fv
     always_comb begin
       if (rst_n) begin
         l_occupancy : assert (tail_fill[c] <= position_t'(Depth));
-        l_region_occupancy :
-        assert (window_state[c] != WindowQueued || region_fill[c] <= position_t'(Depth));
+        l_region_occupancy : assert (!queued[c] || region_fill[c] <= position_t'(Depth));
         l_window_order :
-        assert (window_state[c] != WindowOpen || position_t'(base[c] - tail[c]) <= tail_fill[c]);
+        assert (!window_open[c] || position_t'(window_base[c] - tail[c]) <= tail_fill[c]);
+        l_held_order :
+        assert (!held_open[c] || position_t'(held_base[c] - tail[c]) <= tail_fill[c]);
+        l_held_after_window :
+        assert (!(window_open[c] && held_open[c]) ||
+                position_t'(window_base[c] - tail[c]) <= position_t'(held_base[c] - tail[c]));
+        l_window_after_region :
+        assert (!(queued[c] && window_open[c]) ||
+                position_t'(window_base[c] - base[c]) <= region_fill[c]);
+        l_held_after_region :
+        assert (!(queued[c] && held_open[c]) ||
+                position_t'(held_base[c] - base[c]) <= region_fill[c]);
       end
     end
   end
@@ -445,8 +491,10 @@ module oc_demod_ring_fv
       c_conflict : cover (track_check[1] && conflict_seen);
       c_drop : cover (event_drop && wrap_seen);
       c_region_full :
-      cover (overrun && window_state[beat_index] == WindowQueued &&
-             tail_fill[beat_index] < position_t'(Depth));
+      cover (overrun && queued[beat_index] && tail_fill[beat_index] < position_t'(Depth));
+      c_start_queued : cover (event_start && queued[event_index] && wrap_seen);
+      c_held_read : cover (track_check[1] && held_open[tracked_carrier] && queued[tracked_carrier]);
+      c_drop_held : cover (event_drop_held && wrap_seen);
     end
   end
 

@@ -181,6 +181,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_timing_edge t = new(env);
       test = t;
     end
+    "held_start": begin
+      oc_demod_test_held_start t = new(env);
+      test = t;
+    end
     "cut_busy": begin
       oc_demod_test_cut_busy t = new(env);
       test = t;

@@ -81,6 +81,101 @@ class oc_demod_test_timing_edge extends oc_demod_target_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Window starts held behind an unsettled window
+// -----------------------------------------------------------------------------
+// The beat after slot 0's first one carries the index of slot 1's window
+// start a cycle later, before slot 0's lookup has answered, so slot 1's start
+// is held until slot 0 has sent its skipped region and end. With +CHAIN=1,
+// slot 0 runs past its UW region instead, and a skip to slot 1's start cuts
+// it while its region is searched. Three beats on, a skip to slot 2's start
+// finds slot 1 unable to queue its skipped region before slot 0's region is
+// decided, so slot 2's start is held for that time. With +REPLACE=1, the beat
+// after the held start opens slot 2 at once, which drops the held start of
+// slot 1. The skipped indices pass one a cycle in every case, and the carrier
+// is alone, so that no other beat delays the first of them.
+class oc_demod_test_held_start extends oc_demod_test;
+
+  localparam int unsigned Carrier = 1;
+
+  bit chain;
+  bit replace;
+
+  function new(oc_demod_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void set_defaults();
+    void'($value$plusargs("CHAIN=%d", chain));
+    void'($value$plusargs("REPLACE=%d", replace));
+    env.plan.class_of[Carrier] = 0;
+    env.plan.span_slots        = 4;
+    env.channel.set_level(Carrier, 15.0);
+    superframes = 2;
+  endfunction
+
+  // Symbols from `from` on carry the indices in `to`, one a cycle, and the
+  // source then skips on to the last of them
+  function void jump(int unsigned from, int unsigned to[$]);
+    int unsigned last;
+    last = to[$];
+    foreach (to[i]) env.samples.add_fault(Carrier, first_sf, from + i, FaultIndex, to[i]);
+    for (int unsigned symbol = from + to.size(); symbol <= last; symbol++)
+      env.samples.add_fault(Carrier, first_sf, symbol, FaultSkip);
+    env.samples.rush(Carrier, first_sf, from, last);
+  endfunction
+
+  virtual task body();
+    int unsigned first;
+    int unsigned region_last;
+    first       = 16 - env.plan.window;
+    region_last = 79 + env.plan.window;
+    if (chain) begin
+      env.samples.add_fault(Carrier, first_sf, region_last + 1, FaultIndex, 1024 + first);
+      env.samples.add_fault(Carrier, first_sf, region_last + 2, FaultIndex, 1025 + first);
+      env.samples.add_fault(Carrier, first_sf, region_last + 3, FaultIndex, 1026 + first);
+      jump(region_last + 4, '{2048 + first});
+    end else if (replace) begin
+      jump(first + 1, '{1024 + first, 2048 + first});
+    end else begin
+      jump(first + 1, '{1024 + first});
+    end
+    super.body();
+  endtask
+
+  function void expect_slot(int unsigned slot, int unsigned header, int unsigned status);
+    oc_demod_outcome_t outcome;
+    if (!env.measure.find_outcome(Carrier, first_sf, slot, outcome)) begin
+      tb_error("held_start", $sformatf("no group for slot %0d", slot));
+      return;
+    end
+    tb_figure($sformatf("held_start_slot_%0d", slot),
+              $sformatf("header %s, trailer %s, %0d LLR beats", status_name(outcome.header_status),
+                        status_name(outcome.status), outcome.written));
+    if (outcome.header_status != header || outcome.status != status)
+      tb_error("held_start", $sformatf("slot %0d: header %s, trailer %s, want %s and %s", slot,
+                                       status_name(outcome.header_status),
+                                       status_name(outcome.status), status_name(header),
+                                       status_name(status)));
+  endfunction
+
+  virtual function void check();
+    if (chain) begin
+      expect_slot(0, StatusOk, StatusGap);
+      expect_slot(1, StatusGap, StatusGap);
+      expect_slot(2, StatusOk, StatusOk);
+    end else if (replace) begin
+      expect_slot(0, StatusGap, StatusGap);
+      expect_slot(1, StatusGap, StatusGap);
+      expect_slot(2, StatusOk, StatusOk);
+    end else begin
+      expect_slot(0, StatusGap, StatusGap);
+      expect_slot(1, StatusOk, StatusOk);
+    end
+  endfunction
+
+endclass
+
+// -----------------------------------------------------------------------------
 // Window start on a cut while the old window's region is searched
 // -----------------------------------------------------------------------------
 // The beat after the UW region's last beat of slot 0 carries the index of

@@ -92,13 +92,14 @@ D14  A burst up to a quarter symbol inside either window    High     Fixed. At a
      edge, a legal offset, takes the edge candidate (p^ = 0          neighbour's ratio to the best candidate through the    402 and 405 as controls, and
      or 4W). Its fraction is 0, so its symbols are taken up          table EDGE (7.2)                                       the edge phase of the UW unit
      to a quarter symbol off the pulse peak                                                                                 test
-D15  A skip that lands on the next window start while the   Medium   Open. State in 6.1 that a skipped index takes its      cut_busy (known issue)
-     old window's region is searched: the start is refused,          symbol period, or hold the cut's start until the old
-     and the record leaves as GAP at the bank close instead          region has been searched
-     of being searched
+D15  A skip that lands on the next window start while the   Medium   Fixed. A start no longer waits for a queued region,    cut_busy, cut_sweep,
+     old window's region is searched: the start is refused,          and one that finds the last window unsettled is held   held_start seeds 406 and 407
+     and the record leaves as GAP at the bank close instead          with its beats stored until that window has sent its
+     of being searched                                               region and end (Design 3.2)
 D16  A cut queues two regions of one carrier while a region Medium   Open. Prove the bound with two pushes per carrier, one gap_start runs the case, the
-     of another carrier waits. The proven wait bound and             region time longer                                     bound is not checked
-     its simulation check leave this out
+     of another carrier waits. The proven wait bound and             region time longer. A held start (Design 3.2) adds a   bound is not checked
+     its simulation check leave this out                             case, as a window that reached its UW region during
+                                                                     its hold queues it as soon as the old one is decided
 D17  LOOP_GAIN is stated stable for KI of 8 and more. By    Low      Partly fixed. 7.4 states that the loop is stable for   None, worked from the rules of
      the rules of 7.4 the loop is stable from KI = 5 (KP of          KI of 5 and more at KP = 1. The register still takes   7.4
      1 or more), and the register takes KI of 0 to 4, where          KI of 0 to 4
@@ -131,9 +132,16 @@ Band inside the edge Burst            Timing RMS   Es/N0 mean error Bit error ra
 0.30 to 0.45 symbol  16APSK, 15.25 dB 0.022 symbol -0.21 dB         0.0079         after fix
 ==================== ================ ============ ================ ============== ============
 
-In the test of D15 the beat after the last UW-region beat of slot 0 carries
-the index of the window start of slot 1. The slot 1 record comes out as GAP
-without LLR beats where the model expects a searched burst, and the
-scoreboard then loses step on that carrier. The loop of D17 was taken one
-pilot block at a time: with Kp = 2^-KP and g = 64 / 2^KI its error follows
-z^2 - (2 - Kp - g) z + (1 - Kp), which is stable while g is below 4 - 2 Kp.
+In cut_busy the beat after the last UW-region beat of slot 0 carries the
+index of the window start of slot 1 while slot 0's region is searched, and
+cut_sweep moves that cut over offsets 8 to 20 and 84 to 96 on twelve
+carriers. held_start holds a start behind an unanswered lookup (seed 406) and
+behind a window that cannot yet queue its skipped region (seed 407). In each
+of them the new window's burst is searched and demapped with status OK and
+matches the reference model bit for bit. A second start before the held one
+is promoted drops it, which section 7.5 of Oystercatcher-BTP lists as a known
+issue.
+
+The loop of D17 was taken one pilot block at a time: with Kp = 2^-KP and
+g = 64 / 2^KI its error follows z^2 - (2 - Kp - g) z + (1 - Kp), which is
+stable while g is below 4 - 2 Kp.

@@ -139,7 +139,7 @@ window has still to send comes before the held beats. When the old window has
 sent its region and end, or has been dropped, the held start is promoted. It
 then takes the window state and makes its lookup, later than a window started
 at once by the length of the hold. One held start is promoted per cycle, the
-lowest carrier first, in a cycle without a window start.
+lowest carrier first, in a cycle without a beat at offset 16 - W.
 
 A held start stores the same beats as a window started at once, and the
 oldest beat still needed stays the old region's start or the pipeline's tail,

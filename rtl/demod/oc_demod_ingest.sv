@@ -306,7 +306,7 @@ module oc_demod_ingest
   assign hold = opening && !start;
   assign replace = opening && beat_held;
 
-  assign store = (follow || start || hold) && !full;
+  assign store = (follow || opening) && !full;
   assign at_region_last = offset == RegionLast + OffsetW'(beat_window);
   assign at_window_last = offset == WindowLast + OffsetW'(beat_window);
 
@@ -507,9 +507,10 @@ module oc_demod_ingest
   // shown the new window's base as the carrier's stored count, so that it has
   // the old window's end before it can read the new window's first beat. The
   // old fields are taken at every beat to keep the late start off their
-  // enables. cut only selects the shown count and cut_region marks a skipped
-  // region, so that each keeps a small load.
-  logic [Carriers-1:0] cut;
+  // enables. hidden selects the shown count, for that cycle and while a start
+  // is held, and cut_region marks a skipped region, so that each keeps a
+  // small load.
+  logic [Carriers-1:0] hidden;
   logic [Carriers-1:0] cut_region;
   logic                cut_push;
   logic [CarrierW-1:0] cut_carrier;
@@ -520,11 +521,11 @@ module oc_demod_ingest
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cut        <= '0;
+      hidden     <= '0;
       cut_region <= '0;
       cut_push   <= 1'b0;
     end else begin
-      cut        <= restart ? beat_here : '0;
+      hidden     <= ((restart || hold) ? beat_here : '0) | (held & ~(promote ? promote_first : '0));
       cut_region <= (restart && !beat_region_sent) ? beat_here : '0;
       cut_push   <= restart && !beat_region_sent;
     end
@@ -593,7 +594,6 @@ module oc_demod_ingest
         logic promote_here;
         logic full_here;
         logic closing;
-        logic held_now;
 
         // The carrier's own full bit stands for full here, so that the ring
         // check is not gathered and spread again before the update.
@@ -604,29 +604,10 @@ module oc_demod_ingest
         push_here    = push_first[c] && !cut_push;
         close_here   = close_first[c] && !restart;
         promote_here = promote_first[c] && promote;
-        closing      = beat_now && !start && (gap || (follow && (full_here || at_window_last)));
-        held_now     = held[c] || (beat_now && hold);
-
-        // Window start
-        if (beat_now && start) begin
-          active[c]      <= 1'b1;
-          hit[c]         <= 1'b0;
-          storing[c]     <= !full_here;
-          reached[c]     <= 1'b0;
-          ended[c]       <= full_here;
-          region_sent[c] <= 1'b0;
-          end_sent[c]    <= 1'b0;
-          status[c]      <= full_here ? StatusOverrun : StatusOk;
-          turn[c]        <= !turn[c];
-          latched[c]     <= settings.cfg.window;
-          class_of[c]    <= lookup.info_class;
-          window_sf[c]   <= beat_sf;
-          next_symbol[c] <= beat_symbol + 1'b1;
-          base[c]        <= stored[c];
-        end
+        closing      = beat_now && (gap || (follow && (full_here || at_window_last)));
 
         // Beats of an open window, which is the held start's while one is held
-        if (beat_now && (follow || start || hold) && !full_here) begin
+        if (beat_now && (follow || opening) && !full_here) begin
           stored[c]      <= stored[c] + 1'b1;
           next_symbol[c] <= beat_symbol + 1'b1;
         end
@@ -646,7 +627,7 @@ module oc_demod_ingest
             status[c] <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
           end
         end else if (done_here && !region.done_detected && storing[c] && region_sent[c] &&
-                     !held_now && !(beat_now && start)) begin
+                     !held[c]) begin
           storing[c] <= 1'b0;
           ended[c]   <= 1'b1;
           status[c]  <= StatusMissed;
@@ -657,6 +638,47 @@ module oc_demod_ingest
           end else begin
             ended[c]  <= 1'b1;
             status[c] <= StatusGap;
+          end
+        end
+
+        // Window start. It comes after the end of the window that it cuts, so
+        // that the end need not wait for the start decision.
+        if (beat_now && start) begin
+          active[c]      <= 1'b1;
+          hit[c]         <= 1'b0;
+          storing[c]     <= !full_here;
+          reached[c]     <= 1'b0;
+          ended[c]       <= full_here;
+          region_sent[c] <= 1'b0;
+          end_sent[c]    <= 1'b0;
+          status[c]      <= full_here ? StatusOverrun : StatusOk;
+          turn[c]        <= !turn[c];
+          latched[c]     <= settings.cfg.window;
+          class_of[c]    <= lookup.info_class;
+          window_sf[c]   <= beat_sf;
+          next_symbol[c] <= beat_symbol + 1'b1;
+          base[c]        <= stored[c];
+          held_base[c]   <= stored[c];
+        end
+
+        // Lookup answer: a miss or a burst without reservation drops the
+        // window and gives its half of the burst store back. The beats stored
+        // for it are taken back unless a held start has stored beats after
+        // them. A beat at offset 16 - W in the same cycle may be such a start.
+        // The early offset test stands for it, so that the late start decision
+        // stays off the stored count's select, and otherwise only leaves the
+        // dropped beats unused in the ring.
+        if (answer_here && answer_keep) begin
+          hit[c] <= 1'b1;
+        end
+        if (answer_here && answer_drop) begin
+          active[c] <= 1'b0;
+          turn[c]   <= !turn[c];
+          if (!held[c]) begin
+            storing[c] <= 1'b0;
+            if (!(beat_now && at_start)) begin
+              stored[c] <= base[c];
+            end
           end
         end
 
@@ -675,21 +697,6 @@ module oc_demod_ingest
             stored[c] <= held_base[c] + CountW'(!full_here);
           end else begin
             held_base[c] <= stored[c];
-          end
-        end
-
-        // Lookup answer: a miss or a burst without reservation drops the
-        // window, gives its half of the burst store back, and takes back the
-        // beats stored for it unless a held start has stored beats after them
-        if (answer_here && answer_keep) begin
-          hit[c] <= 1'b1;
-        end
-        if (answer_here && answer_drop) begin
-          active[c] <= 1'b0;
-          turn[c]   <= !turn[c];
-          if (!held_now) begin
-            storing[c] <= 1'b0;
-            stored[c]  <= base[c];
           end
         end
 
@@ -731,11 +738,11 @@ module oc_demod_ingest
   end
 
   // While a start is held the pipeline is shown its base, so that an end the
-  // last window has still to send is never behind a count shown before it.
-  // The stored count passes a single multiplexer on its way to the pipeline.
+  // last window has still to send is never behind a count shown before it. A
+  // start copies its base there too, for the cycle after a cut.
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      shown[c] = (held[c] || cut[c]) ? (held[c] ? held_base[c] : base[c]) : stored[c];
+      shown[c] = hidden[c] ? held_base[c] : stored[c];
       window.stored[c] = shown[c];
     end
   end

@@ -93,8 +93,8 @@ D14  A burst up to a quarter symbol inside either window    High     Fixed. At a
      or 4W). Its fraction is 0, so its symbols are taken up          table EDGE (7.2)                                       the edge phase of the UW unit
      to a quarter symbol off the pulse peak                                                                                 test
 D15  A skip that lands on the next window start while the   Medium   Fixed. A start no longer waits for a queued region,    cut_busy, cut_sweep,
-     old window's region is searched: the start is refused,          and one that finds the last window unsettled is held   held_start seeds 406 and 407
-     and the record leaves as GAP at the bank close instead          with its beats stored until that window has sent its
+     old window's region is searched: the start is refused,          and one that finds the last window unsettled is held   held_start seeds 406, 407 and
+     and the record leaves as GAP at the bank close instead          with its beats stored until that window has sent its   409
      of being searched                                               region and end (Design 3.2)
 D16  A cut queues two regions of one carrier while a region Medium   Open. Prove the bound with two pushes per carrier, one gap_start runs the case, the
      of another carrier waits. The proven wait bound and             region time longer. A held start (Design 3.2) adds a   bound is not checked
@@ -136,10 +136,12 @@ In cut_busy the beat after the last UW-region beat of slot 0 carries the
 index of the window start of slot 1 while slot 0's region is searched, and
 cut_sweep moves that cut over offsets 8 to 20 and 84 to 96 on twelve
 carriers. held_start holds a start behind an unanswered lookup (seed 406) and
-behind a window that cannot yet queue its skipped region (seed 407). In each
-of them the new window's burst is searched and demapped with status OK and
-matches the reference model bit for bit. A second start before the held one
-is promoted drops it, which section 7.5 of Oystercatcher-BTP lists as a known
+behind a window that cannot yet queue its skipped region (seed 407), and ends
+a held window by a skip before its promotion (seed 409). The new window's
+burst is searched and demapped with status OK in each of them except the
+last, where the held window's burst leaves with GAP, and every burst matches
+the reference model bit for bit. A second start before the held one is
+promoted drops it, which section 7.5 of Oystercatcher-BTP lists as a known
 issue.
 
 The loop of D17 was taken one pilot block at a time: with Kp = 2^-KP and

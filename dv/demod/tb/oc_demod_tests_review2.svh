@@ -89,15 +89,17 @@ endclass
 // slot 0 runs past its UW region instead, and a skip to slot 1's start cuts
 // it while its region is searched. Three beats on, a skip to slot 2's start
 // finds slot 1 unable to queue its skipped region before slot 0's region is
-// decided, so slot 2's start is held for that time. With +REPLACE=1, the beat
-// after the held start opens slot 2 at once, which drops the held start of
-// slot 1. The skipped indices pass one a cycle in every case, and the carrier
+// decided, so slot 2's start is held for that time. With +GAP=1, the beat
+// after the held start skips two indices of slot 1, which ends the held
+// window with GAP before its promotion. With +REPLACE=1, the beat after the
+// held start opens slot 2 at once, which drops the held start of slot 1. The skipped indices pass one a cycle in every case, and the carrier
 // is alone, so that no other beat delays the first of them.
 class oc_demod_test_held_start extends oc_demod_test;
 
   localparam int unsigned Carrier = 1;
 
   bit chain;
+  bit gap;
   bit replace;
 
   function new(oc_demod_env env);
@@ -106,6 +108,7 @@ class oc_demod_test_held_start extends oc_demod_test;
 
   virtual function void set_defaults();
     void'($value$plusargs("CHAIN=%d", chain));
+    void'($value$plusargs("GAP=%d", gap));
     void'($value$plusargs("REPLACE=%d", replace));
     env.plan.class_of[Carrier] = 0;
     env.plan.span_slots        = 4;
@@ -134,6 +137,8 @@ class oc_demod_test_held_start extends oc_demod_test;
       env.samples.add_fault(Carrier, first_sf, region_last + 2, FaultIndex, 1025 + first);
       env.samples.add_fault(Carrier, first_sf, region_last + 3, FaultIndex, 1026 + first);
       jump(region_last + 4, '{2048 + first});
+    end else if (gap) begin
+      jump(first + 1, '{1024 + first, 1027 + first});
     end else if (replace) begin
       jump(first + 1, '{1024 + first, 2048 + first});
     end else begin
@@ -161,6 +166,10 @@ class oc_demod_test_held_start extends oc_demod_test;
   virtual function void check();
     if (chain) begin
       expect_slot(0, StatusOk, StatusGap);
+      expect_slot(1, StatusGap, StatusGap);
+      expect_slot(2, StatusOk, StatusOk);
+    end else if (gap) begin
+      expect_slot(0, StatusGap, StatusGap);
       expect_slot(1, StatusGap, StatusGap);
       expect_slot(2, StatusOk, StatusOk);
     end else if (replace) begin

@@ -301,6 +301,7 @@ synth:
 
 # The demodulator is synthesized whole at full size with its units kept.
 DEMOD_SYNTH_BUILD := build/synth-demod
+DEMOD_SYNTH_SDC   := syn/constraints_demod.sdc
 DEMOD_SYNTH_UNITS := oc_demod_regs oc_demod_plan oc_demod_ingest oc_demod_ring \
                      oc_demod_uw oc_demod_track oc_demod_demap oc_demod_out
 
@@ -310,7 +311,7 @@ synth-demod:
 	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(DEMOD_SYNTH_BUILD)
 	@start=$$(date +%s); \
-	$(call synth_run,oc_demod_top,$(DEMOD_RTL_LIST),$(SYNTH_SDC),$(DEMOD_SYNTH_BUILD),$(SYNTH_LIBS),\
+	$(call synth_run,oc_demod_top,$(DEMOD_RTL_LIST),$(DEMOD_SYNTH_SDC),$(DEMOD_SYNTH_BUILD),$(SYNTH_LIBS),\
 	  $(SYNTH_LEFS),$(DEMOD_SYNTH_UNITS),$(SYNTH_DEFINES),,rst_n); \
 	echo "synthesis took $$(( $$(date +%s) - start )) s"
 	@cat $(DEMOD_SYNTH_BUILD)/summary.txt

@@ -2,9 +2,9 @@
 .. architecture.rst : burst demodulator architecture
 .. ============================================================================
 
-=====================================
+======================================
 Oystercatcher Burst Demodulator Design
-=====================================
+======================================
 
 1 Overview
 ==========
@@ -38,7 +38,7 @@ oc_demod_regs   Registers, two MODCOD banks with first-epoch     AXI4-Lite slave
                 tags and reference counts, counters              interrupt
 oc_demod_plan   Burst table of 18 superframe banks, list state   List intake and checks, slot store, lookups, LATE and
                 per bank and carrier                             NO_EPOCH bursts, bank close with its sweep
-oc_demod_ingest Window state and held starts of 64 carriers,    TUSER checks, window start with W latched, ring writes,
+oc_demod_ingest Window state and held starts of 64 carriers,     TUSER checks, window start with W latched, ring writes,
                 UW-region queue                                  gaps, overruns, class-priority region queue
 oc_demod_ring   Sample rings, 64 carriers by 128 beats           One write per cycle, a read port per bank, the UW engine
                                                                  winning a conflict on its carrier pair

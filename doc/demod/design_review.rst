@@ -147,3 +147,26 @@ issue.
 The loop of D17 was taken one pilot block at a time: with Kp = 2^-KP and
 g = 64 / 2^KI its error follows z^2 - (2 - Kp - g) z + (1 - Kp), which is
 stable while g is below 4 - 2 Kp.
+
+3 Review of the Held Window Start
+=================================
+
+The held window start that fixes D15 changed section 3.2 of the design, so
+the changed plan was checked from the requirements, the design and the
+datasheet alone, without the RTL. Its cases of a held start cut or overrun,
+a bank close during a hold, the halves of the burst store, ring occupancy
+with held beats and the promotion order found no fault. The findings are
+listed below.
+
+==== ====================================================== ======== ====================================================== ==============================
+ID   Failing case                                           Severity Outcome                                                Covered by
+==== ====================================================== ======== ====================================================== ==============================
+D20  A held start looks up its slot only at its promotion,  Medium   Open. Look up at the start beat and keep the answer    None yet (README known issue)
+     which an earlier region of the carrier can delay to             with the held start, or state in 5.3 that a held
+     about 2,800 cycles at W = 8, so a record taken after            start counts from its promotion, with the bound
+     200 cycles is found instead of being LATE (5.3)
+D21  A second start while a start is held drops the held    Medium   Open. Look up the dropped start's slot and send a hit  held_start seed 408 with
+     one, whose record leaves with GAP at the bank close,            at once as a GAP burst without a window, or state      +REPLACE=1 (known issue)
+     out of slot order and long after its last beat (5.3,            the case in 5.3 and 6.3
+     6.3)
+==== ====================================================== ======== ====================================================== ==============================

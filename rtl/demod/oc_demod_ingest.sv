@@ -337,17 +337,22 @@ module oc_demod_ingest
   logic [CarrierW-1:0] sweep_index;
   logic [  SfTagW-1:0] sweep_behind;
   logic                sweep;
+  logic [Carriers-1:0] sweep_here;
 
   assign sweep_behind = cur_sf - window_sf[sweep_index];
   assign sweep = cur_valid && storing[sweep_index] && (sweep_behind >= SfTagW'(2)) &&
       !sweep_behind[SfTagW-1] && !(beat_valid && (beat_carrier == sweep_index)) &&
       !(region.done && (region.done_carrier == sweep_index));
 
+  // The swept carrier is also kept one-hot, so that the promotion pick below
+  // starts from a register and not from a decode of the index.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_index <= '0;
+      sweep_here  <= Carriers'(1);
     end else begin
       sweep_index <= sweep_index + 1'b1;
+      sweep_here  <= {sweep_here[Carriers-2:0], sweep_here[Carriers-1]};
     end
   end
 
@@ -368,8 +373,7 @@ module oc_demod_ingest
 
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      promote_due[c] = held[c] && !active[c] && !(beat_valid && beat_here[c]) &&
-          (sweep_index != CarrierW'(c));
+      promote_due[c] = held[c] && !active[c] && !(beat_valid && beat_here[c]) && !sweep_here[c];
     end
   end
 

@@ -38,8 +38,8 @@ oc_demod_regs   Registers, two MODCOD banks with first-epoch     AXI4-Lite slave
                 tags and reference counts, counters              interrupt
 oc_demod_plan   Burst table of 18 superframe banks, list state   List intake and checks, slot store, lookups, LATE and
                 per bank and carrier                             NO_EPOCH bursts, bank close with its sweep
-oc_demod_ingest Window state and held starts of 64 carriers,     TUSER checks, window start with W latched, ring writes,
-                UW-region queue                                  gaps, overruns, class-priority region queue
+oc_demod_ingest Open windows and list heads of 64 carriers,      TUSER checks, window start with W latched, ring writes,
+                window pool, UW-region queue                     gaps, overruns, class-priority region queue
 oc_demod_ring   Sample rings, 64 carriers by 128 beats           One write per cycle, a read port per bank, the UW engine
                                                                  winning a conflict on its carrier pair
 oc_demod_uw     Candidate accumulators, estimate array           UW search over 4W + 1 candidates, detection, timing,
@@ -92,62 +92,73 @@ that its superframe took is given back.
 3.2 Windows and Rings
 ---------------------
 
-At the beat at offset 16 - W of a slot the ingest asks for the slot's record
-and latches W. A lookup can take a few cycles, so the window's first beats
-are written to the ring at once and the window is dropped if the answer is a
-miss. A hit reserves three output beats and takes a MODCOD reference.
+At the beat at offset 16 - W of a slot the ingest starts the slot's window.
+It latches W, gives the window an entry of the window pool and queues the
+slot's lookup with the entry's number. A lookup takes at least five cycles,
+so the window's first beats are written to the ring at once. A window start
+never waits for earlier windows of its carrier. The lookup queue holds 64
+requests and the plan unit takes one every two cycles. A start that finds the
+queue full is not made: its beats are not stored and its record leaves with
+GAP at the bank close.
 
 Each carrier's ring is continuous. The ingest counts the beats it has stored
 per carrier, and a beat goes to ring address count mod 128 in the bank of
 its carrier pair and count parity. Read positions are never reset at a window
 start, because the tail of one burst can still be unread when the next window
 opens. A write that would reach the oldest beat still needed, either the
-start of the carrier's queued UW region or the symbol pipeline's tail, is an
-overrun.
+start of the carrier's UW region in the queue or the UW engine or the symbol
+pipeline's tail, is an overrun.
 
-When the last beat of a UW region is stored, the region enters a queue that
-serves class 0 first and keeps arrival order within a class. A window cut
-before that point still queues an entry marked as skipped, so the burst keeps
-its place in its carrier's order. A carrier has at most one region in the
-queue or the UW engine, and each queued region keeps its fields from its
-push. A window can start while its carrier's last region is still queued or
-searched, because it queues its own region only after that one has been
-decided. A carrier's bursts alternate between two halves of the burst store,
-and a window dropped by its lookup gives its half back, so a new window never
-writes the half of a region that is still queued.
+A carrier has at most one open window, whose state sits in flops. The window
+ends at a skip, at a beat of a later superframe, at a full ring, at its last
+beat (offset 976 + W), when its UW is not detected, or by the superframe
+sweep. A skip that lands on offset 16 - W of a later slot ends the open
+window with GAP and starts the next one with the same beat (a cut). The
+window's fields stay in the open-window flops until the next start of its
+carrier, which writes them into the window's pool entry.
 
-A skip that lands on the next window's first beat cuts the open window and
-starts the next one with the same beat. This needs the old window's burst to
-be known and the old window to have queued its region, or not to have reached
-it while no earlier region of the carrier is out. The old window's end leaves
-in the next cycle, ahead of other ends, and its skipped region is queued with
-it when the UW region was not reached. For that cycle the stored count shown
-to the symbol pipeline leaves out the new beat, so the pipeline has the old
-window's end before it can read past it.
+The plan unit answers lookups in request order, so a carrier's answers come
+in slot order. A hit that reserves its output beats writes the burst record
+into the burst store at the entry number and appends the window to its
+carrier's list, which runs through the pool in slot order. A miss, or a burst
+that cannot reserve, frees the entry. When that window is still the
+carrier's newest, its beats are given back by setting the stored count back
+to the window's base. Otherwise they stay unused in the ring until the
+pipeline's tail passes them.
 
-Any other window start that finds the last window of its carrier unsettled is
-held. That window is unsettled while its lookup is unanswered or while its
-region or end has not been sent. This lasts until the lookup answers and the
-region and end servers, which take one carrier per cycle, reach the carrier,
-except when an earlier region of the carrier is still out. The old window
-must then wait for that region to be decided before it queues its own. The
-held start ends an open window with GAP and stores its own beats from its
-first beat on. It keeps its base, W, class, superframe and slot, and notes
-when its UW region is reached or its window ends. The pipeline is shown the
-held start's base as the carrier's stored count, so an end that the old
-window has still to send comes before the held beats. When the old window has
-sent its region and end, or has been dropped, the held start is promoted. It
-then takes the window state and makes its lookup, later than a window started
-at once by the length of the hold. One held start is promoted per cycle, the
-lowest carrier first, in a cycle without a beat at offset 16 - W.
+Only the first window of each list, the head, deals with the units
+downstream. A refill server, one carrier per cycle and lowest first, loads a
+new head's fields (base, W, class, UW region reached, end count and status)
+from its pool entry into per-carrier flops. While the head is the carrier's
+newest window its fields are read from the open-window flops instead, so the
+head follows that window's beats. The head queues its UW region when the
+region's last beat is stored, or queues a skipped region when the window has
+ended before that beat. It does so only while its carrier has no region in
+the queue or the UW engine and no estimate that the symbol pipeline has yet
+to take. Once its region is queued and its window has ended, the head sends
+its end (count and status). The next window of the list then becomes the
+head. The region and end servers take one carrier per cycle each, lowest
+first.
 
-A held start stores the same beats as a window started at once, and the
-oldest beat still needed stays the old region's start or the pipeline's tail,
-so holding adds nothing to a ring's occupancy.
+A carrier therefore has at most one burst in the symbol pipeline and one more
+window whose region is queued, searched or waiting as an estimate, so at most
+two window ends wait in the pipeline's end queue. A region at the head of the
+queue never waits for its carrier's estimate to be taken. While the head's
+window has ended and its end is not yet sent, the stored count shown to the
+pipeline is the head's end count, so the pipeline never reads a later
+window's beat before it has the end of the window it tracks.
 
-A window start that comes while its carrier still holds one takes its place.
-The earlier held start is dropped with its beats, and its record leaves with
-status GAP at the bank close.
+The UW region takes the burst record from the burst store when it leaves the
+queue, and the pool entry is freed then. An entry in use thus belongs to a
+window whose lookup is unanswered (at most 64, the lookup queue) or to a hit
+whose region has not left the queue. Such a hit has not written its header,
+so it holds the three output beats it reserved, and there are at most 170 of
+them within the 512 beats of the output queue. The pool and the burst store
+hold 256 entries.
+
+Windows waiting in a list keep their beats in the ring. The pipeline's tail
+never passes the base of a window that the pipeline has not taken, so it
+stays the oldest beat still needed.
 
 3.3 UW Engine
 -------------
@@ -208,9 +219,10 @@ Sample rings    ring     64 banks of 128 x 48 bits       One write and one read 
 Estimates       uw       64 entries                      Written by the engine only
 Symbol state    track    64 entries                      1R1W with forwarding
 NCO state       track    64 entries in flops             Written by the pilot loop only
-Window state    ingest   64 entries                      Written by the ingest only
-Burst store     ingest   2 halves of 64 x 65 bits        1R1W each
-Region entries  ingest   64 x 25 bits in flops           Written at push, read at pop
+Window state    ingest   64 open windows and list heads  Flops
+Window pool     ingest   256 entries                     Written at the next start, read by the refill
+Burst store     ingest   256 x 65 bits                   1R1W, written at the answer, read at pop
+Region entries  ingest   64 entries in flops             Written at push, read at pop
 Output queue    out      512 x 71 bits                   1R1W
 Report queue    out      64 x 64 bits                    1R1W
 =============== ======== =============================== ==================================

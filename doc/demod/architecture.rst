@@ -97,9 +97,10 @@ It latches W, gives the window an entry of the window pool and queues the
 slot's lookup with the entry's number. A lookup takes at least five cycles,
 so the window's first beats are written to the ring at once. A window start
 never waits for earlier windows of its carrier. The lookup queue holds 64
-requests and the plan unit takes one every two cycles. A start that finds the
-queue full is not made: its beats are not stored and its record leaves with
-GAP at the bank close.
+requests and the plan unit takes one every two cycles, which serves every
+load in which at most half of the beats start a window. A start that finds
+the queue full is not made: its beats are not stored and its record leaves
+with GAP at the bank close.
 
 Each carrier's ring is continuous. The ingest counts the beats it has stored
 per carrier, and a beat goes to ring address count mod 128 in the bank of
@@ -115,34 +116,50 @@ beat (offset 976 + W), when its UW is not detected, or by the superframe
 sweep. A skip that lands on offset 16 - W of a later slot ends the open
 window with GAP and starts the next one with the same beat (a cut). The
 window's fields stay in the open-window flops until the next start of its
-carrier, which writes them into the window's pool entry.
+carrier. That start copies them into the head flops when the window is the
+head, or writes them into the window's pool entry while the window still
+holds it (its lookup is unanswered, or it waits in the list behind the
+head). A window that has given its entry back writes nothing.
 
 The plan unit answers lookups in request order, so a carrier's answers come
 in slot order. A hit that reserves its output beats writes the burst record
 into the burst store at the entry number and appends the window to its
-carrier's list, which runs through the pool in slot order. A miss, or a burst
-that cannot reserve, frees the entry. When that window is still the
-carrier's newest, its beats are given back by setting the stored count back
-to the window's base. Otherwise they stay unused in the ring until the
+carrier's list, which runs through the pool in slot order. The links are
+kept in an array of their own. Any other answer (no record, a NO_EPOCH
+burst, which the plan unit sends on its side path, or a burst that cannot
+reserve) ends the window if it is still open and frees the entry. When that
+window is still the carrier's newest and no start of the carrier comes in
+the same cycle, its beats are given back by setting the stored count back to
+the window's base. Otherwise they stay unused in the ring until the
 pipeline's tail passes them.
 
 Only the first window of each list, the head, deals with the units
 downstream. A refill server, one carrier per cycle and lowest first, loads a
 new head's fields (base, W, class, UW region reached, end count and status)
-from its pool entry into per-carrier flops. While the head is the carrier's
-newest window its fields are read from the open-window flops instead, so the
-head follows that window's beats. The head queues its UW region when the
+and its link from the pool into per-carrier flops. It takes no carrier that
+has a beat or the superframe sweep in that cycle, so a window never becomes
+head in the cycle in which it ends. While the head is the carrier's newest
+window its fields are read from the open-window flops instead, so the head
+follows that window's beats, and the start that ends it copies them into the
+head flops. The head keeps its link in its flops, because its entry is freed
+when its region leaves the queue. The head queues its UW region when the
 region's last beat is stored, or queues a skipped region when the window has
 ended before that beat. It does so only while its carrier has no region in
 the queue or the UW engine and no estimate that the symbol pipeline has yet
 to take. Once its region is queued and its window has ended, the head sends
 its end (count and status). The next window of the list then becomes the
 head. The region and end servers take one carrier per cycle each, lowest
-first.
+first. An undetected UW ends the open window only while that window is the
+one whose region was searched: a flag set when the head queues its region as
+the open window, and cleared by the next start, marks it. When the result
+and a cut meet in one cycle, the cut ends the old window with GAP and the new
+window is not touched.
 
-A carrier therefore has at most one burst in the symbol pipeline and one more
-window whose region is queued, searched or waiting as an estimate, so at most
-two window ends wait in the pipeline's end queue. A region at the head of the
+The pipeline takes a carrier's estimate only after the trailer of the burst
+before it has taken that burst's end. A carrier therefore has at most one
+burst in the symbol pipeline and one more window whose region is queued,
+searched or waiting as an estimate, so at most two window ends wait in the
+pipeline's end queue. A region at the head of the
 queue never waits for its carrier's estimate to be taken. While the head's
 window has ended and its end is not yet sent, the stored count shown to the
 pipeline is the head's end count, so the pipeline never reads a later
@@ -150,11 +167,13 @@ window's beat before it has the end of the window it tracks.
 
 The UW region takes the burst record from the burst store when it leaves the
 queue, and the pool entry is freed then. An entry in use thus belongs to a
-window whose lookup is unanswered (at most 64, the lookup queue) or to a hit
-whose region has not left the queue. Such a hit has not written its header,
-so it holds the three output beats it reserved, and there are at most 170 of
-them within the 512 beats of the output queue. The pool and the burst store
-hold 256 entries.
+window whose lookup is unanswered (at most 64 in the lookup queue and 3 in
+the plan unit) or to a hit whose region has not left the queue. Such a hit
+has not written its header, so it holds the three output beats it reserved,
+and there are at most 170 of them within the 512 beats of the output queue.
+At most 237 entries are in use, and the pool and the burst store hold 256.
+The free entries are kept as a bitmap, so the pool is ready in the first
+cycle after reset.
 
 Windows waiting in a list keep their beats in the ring. The pipeline's tail
 never passes the base of a window that the pipeline has not taken, so it

@@ -622,13 +622,15 @@ class oc_demod_ref_model;
 
   // Record for a slot whose window has started. Taken within LookupCycles of
   // that start, it is LATE or found: found at its own window start, the
-  // window opens from the start beat, and found after a later start of the
+  // window opens from the start beat, or ends with GAP at once when a skip or
+  // a later start has cut it since, and found after a later start of the
   // superframe, the record waits for the close and leaves as GAP.
   function void late_record(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot);
     oc_demod_ref_start entry;
     oc_demod_ref_group late;
     oc_demod_ref_group found;
     int index;
+    bit cut;
     index = carrier * 320 + slot;
     entry = first_start(carrier, table_bank.sf[7:0], slot);
     if (entry == null || cycle - entry.cycle > LookupCycles) begin
@@ -638,12 +640,14 @@ class oc_demod_ref_model;
     end
 
     lookup_races++;
-    if (entry.sf8 == table_bank.sf[7:0] && entry.slot == slot && !entry.broken &&
-        entry.beats.size() > 0 && table_bank.modcod_bank >= 0 && !windows[carrier].open) begin
+    cut = entry.broken || entry != recent_starts[carrier][$];
+    if (entry.sf8 == table_bank.sf[7:0] && entry.slot == slot && entry.beats.size() > 0 &&
+        table_bank.modcod_bank >= 0 && (cut || !windows[carrier].open)) begin
       late                        = side_group(cycle, table_bank, carrier, slot,
                                                oc_demod_pkg::StatusLate);
       table_bank.late_twin[index] = late;
-      open_late(entry, table_bank, carrier, slot);
+      if (cut) open_cut(cycle, entry, table_bank, carrier, slot);
+      else open_late(entry, table_bank, carrier, slot);
     end else if (entry.sf8 == table_bank.sf[7:0] && entry.slot == slot &&
                  table_bank.modcod_bank < 0) begin
       // Found by its own lookup, the record of an unserved superframe leaves
@@ -665,6 +669,19 @@ class oc_demod_ref_model;
       table_bank.looked[index] = 1;
       void'(side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusLate));
     end
+  endfunction
+
+  // Window of a start that a skip or a later start has already cut. Found,
+  // it holds the beats kept up to the cut and ends with GAP. The carrier's
+  // newer window is set aside meanwhile, so that it keeps its own beats.
+  function void open_cut(longint cycle, oc_demod_ref_start entry, oc_demod_ref_table table_bank,
+                         int carrier, int slot);
+    oc_demod_ref_window newer;
+    newer            = windows[carrier];
+    windows[carrier] = new();
+    open_late(entry, table_bank, carrier, slot);
+    if (windows[carrier].open) end_window(cycle, carrier, oc_demod_pkg::StatusGap);
+    windows[carrier] = newer;
   endfunction
 
   // Window opened after the fact from the kept beats of its start

@@ -286,6 +286,11 @@ class oc_demod_scoreboard;
       else
         mismatch($sformatf("%s: trailer status %s, expected %s", name,
                            status_name(trailer_status), status_name(expected.status)));
+    end else if (trailer_status == oc_demod_pkg::StatusGap && allow_late_gap &&
+                 expected.order == GroupInOrder) begin
+      // A window already cut by a skip can still lose its search and LLRs
+      // to the n + 2 close
+      relaxed = 1;
     end
     if (relaxed) groups_relaxed++;
 

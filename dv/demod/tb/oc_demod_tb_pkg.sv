@@ -29,5 +29,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_drain.svh"
   `include "oc_demod_tests_mix.svh"
   `include "oc_demod_tests_coverage.svh"
+  `include "oc_demod_tests_storm.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -213,6 +213,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_full_start t = new(env);
       test = t;
     end
+    "storm", "storm_region", "storm_late", "storm_stall", "storm_sweep", "storm_reset": begin
+      oc_demod_test_storm t = new(env, name);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

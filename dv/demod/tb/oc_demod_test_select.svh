@@ -197,6 +197,18 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_cut_sweep t = new(env);
       test = t;
     end
+    "start_order": begin
+      oc_demod_test_start_order t = new(env);
+      test = t;
+    end
+    "start_late": begin
+      oc_demod_test_start_late t = new(env);
+      test = t;
+    end
+    "start_ends": begin
+      oc_demod_test_start_ends t = new(env);
+      test = t;
+    end
     "drain_in_stall": begin
       oc_demod_test_drain_in_stall t = new(env);
       test = t;

@@ -229,6 +229,26 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_storm t = new(env, name);
       test = t;
     end
+    "pool_reuse": begin
+      oc_demod_test_pool_reuse t = new(env);
+      test = t;
+    end
+    "pool_head_cut": begin
+      oc_demod_test_pool_head_cut t = new(env);
+      test = t;
+    end
+    "pool_late_miss": begin
+      oc_demod_test_pool_late_miss t = new(env);
+      test = t;
+    end
+    "pool_no_record": begin
+      oc_demod_test_pool_no_record t = new(env);
+      test = t;
+    end
+    "pool_meet": begin
+      oc_demod_test_pool_meet t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

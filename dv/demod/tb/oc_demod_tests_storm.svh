@@ -48,8 +48,11 @@ typedef struct {
 //   storm_stall  m_burst is ready a fifth of the time, so that bursts are
 //                dropped for want of reservation while windows wait
 //   storm_sweep  the storm ends on a region window of every carrier at
-//                once, with records left for slots never reached, and the
-//                input moves two superframes on while m_burst is held
+//                once, with records left for slots never reached. m_burst
+//                is held from the start of the storm slot before the last
+//                until the input has moved two superframes on, so that the
+//                n + 2 close finds searched windows still waiting in their
+//                carriers' lists, and at least one must be caught.
 //   storm_reset  a reset in the storm, then clean traffic
 class oc_demod_test_storm extends oc_demod_test;
 
@@ -227,6 +230,9 @@ class oc_demod_test_storm extends oc_demod_test;
   // searched burst at the end keeps the rest of its slot, and a storm that
   // ends on a region window sends a few beats outside any window, so that
   // the input moves on more than 200 cycles after the last window start.
+  // storm_sweep sends no such beats: its last windows already last over
+  // 1,600 cycles, and the next superframe's beat ends them, so that the
+  // n + 2 close comes while their regions still wait.
   function void plan_leaps(int unsigned carrier, int unsigned sf);
     int unsigned next;
     int unsigned last_slot;
@@ -247,6 +253,8 @@ class oc_demod_test_storm extends oc_demod_test;
     end
     if (last_beats == whole_beats()) begin
       env.samples.add_fault(carrier, sf, 1024 * (last_slot + 1), FaultLeap, end_symbol);
+    end else if (sweep) begin
+      env.samples.add_fault(carrier, sf, next, FaultLeap, end_symbol);
     end else begin
       env.samples.add_fault(carrier, sf, next, FaultLeap, 1024 * last_slot + TailFirst);
       env.samples.add_fault(carrier, sf, 1024 * last_slot + TailFirst + TailBeats, FaultLeap,
@@ -356,12 +364,13 @@ class oc_demod_test_storm extends oc_demod_test;
     end
   endtask
 
-  // m_burst is held from the first beat outside the last storm windows until
-  // the input has moved two superframes on
+  // m_burst is held from the first carrier's window start in the storm slot
+  // before the last until the input has moved two superframes on
   task hold_output(int unsigned sf);
     int unsigned carrier;
-    carrier = carriers[$];
-    env.marked_user = {SymbolW'(1024 * storm_slots + TailFirst), SfTagW'(sf), CarrierW'(carrier)};
+    carrier = carriers[0];
+    env.marked_user = {SymbolW'(1024 * (storm_slots - 1) + 16 - window), SfTagW'(sf),
+                       CarrierW'(carrier)};
     while (env.marked_sample < 0) @(posedge env.sys.clk);
     env.burst_sink.ready.held = 1'b1;
     while (env.samples.current_sf != ((sf + 2) & 24'hFFFFFF)) @(posedge env.sys.clk);
@@ -526,6 +535,8 @@ class oc_demod_test_storm extends oc_demod_test;
     if (sweep) begin
       tb_figure({tb_test_name, "_region_windows_swept"}, $sformatf("%0d", swept));
       if (!hold_done) tb_error("storm", "m_burst was never held across the superframe change");
+      if (swept == 0)
+        tb_error("storm", "the n + 2 close caught no searched window still in its carrier's list");
     end
     if (env.scoreboard.groups_matched == 0) tb_error("storm", "no group was compared");
   endfunction

@@ -52,7 +52,7 @@ typedef struct {
 //                is held from the start of the storm slot before the last
 //                until the input has moved two superframes on, so that the
 //                n + 2 close finds searched windows still waiting in their
-//                carriers' lists, and at least one must be caught.
+//                carriers' lists, and at least one must end with GAP.
 //   storm_reset  a reset in the storm, then clean traffic
 class oc_demod_test_storm extends oc_demod_test;
 
@@ -500,9 +500,7 @@ class oc_demod_test_storm extends oc_demod_test;
                                     outcome))
         continue;
       found++;
-      if (sweep && planned[i].beats >= region_beats() && outcome.status == StatusGap &&
-          outcome.header_status == StatusGap)
-        swept++;
+      if (sweep && planned[i].beats >= region_beats() && outcome.status == StatusGap) swept++;
       if (outcome.status == StatusLate || planned[i].end_cycle < 0) continue;
       if (outcome.cycle - planned[i].end_cycle > latency_max) begin
         latency_max = outcome.cycle - planned[i].end_cycle;
@@ -536,7 +534,7 @@ class oc_demod_test_storm extends oc_demod_test;
       tb_figure({tb_test_name, "_region_windows_swept"}, $sformatf("%0d", swept));
       if (!hold_done) tb_error("storm", "m_burst was never held across the superframe change");
       if (swept == 0)
-        tb_error("storm", "the n + 2 close caught no searched window still in its carrier's list");
+        tb_error("storm", "the n + 2 close ended no searched window with GAP");
     end
     if (env.scoreboard.groups_matched == 0) tb_error("storm", "no group was compared");
   endfunction

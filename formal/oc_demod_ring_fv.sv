@@ -15,15 +15,25 @@ module oc_demod_ring_fv
     input logic [CarrierW-1:0] beat_carrier,
     input logic [   BeatW-1:0] beat_data,
 
-    // Window events: start, lookup miss, region queued, region decided, held
-    // start, held start dropped, held start promoted
-    input logic                event_valid,
-    input logic [         2:0] event_kind,
-    input logic [CarrierW-1:0] event_carrier,
+    // Window starts
+    input logic                start_valid,
+    input logic [CarrierW-1:0] start_carrier,
 
-    // Pipeline tail steps
-    input logic                tail_step,
-    input logic [CarrierW-1:0] tail_carrier,
+    // Lookup answers, in request order
+    input logic                answer_valid,
+    input logic [CarrierW-1:0] answer_carrier,
+    input logic                answer_hit,
+
+    // Regions queued, with their base, and regions decided
+    input logic                push_valid,
+    input logic [CarrierW-1:0] push_carrier,
+    input logic [  CountW-1:0] push_count,
+    input logic                done_valid,
+    input logic [CarrierW-1:0] done_carrier,
+
+    // Pipeline tails
+    input logic [NumCarriers-1:0]             tail_move,
+    input logic [NumCarriers-1:0][CountW-1:0] tail_count,
 
     // Readers
     input logic                uw_valid,
@@ -43,17 +53,12 @@ module oc_demod_ring_fv
   localparam int unsigned PositionW = AddrW + 2;
   localparam int unsigned Pairs = NumCarriers / 2;
 
-  typedef logic [PositionW-1:0] position_t;
+  // Lookups unanswered: 64 in the lookup queue and 3 in the plan unit
+  localparam int unsigned Lookups = 67;
+  localparam int unsigned PendingW = $clog2(Lookups + 1);
 
-  typedef enum logic [2:0] {
-    EventStart,
-    EventDrop,
-    EventPush,
-    EventDone,
-    EventHold,
-    EventDropHeld,
-    EventPromote
-  } event_e;
+  typedef logic [PositionW-1:0] position_t;
+  typedef logic [PendingW-1:0] pending_t;
 
   // Reset is held in the first cycle only, so every trace starts from reset.
   logic rst_n = 1'b0;
@@ -68,40 +73,46 @@ module oc_demod_ring_fv
   // The full rule and the registered write are those of the ingest: a beat is
   // written one cycle after its decision, at its carrier's count modulo the
   // ring depth, and a beat that would reach the pipeline's tail, or the base
-  // of a queued region, is an overrun and is not written. A carrier can have
-  // an open window, a held start and a queued region at once, each with its
-  // own base.
-  position_t                stored        [NumCarriers];
-  position_t                tail          [NumCarriers];
-  position_t                window_base   [NumCarriers];
-  position_t                held_base     [NumCarriers];
-  position_t                base          [NumCarriers];
-  logic     [NumCarriers-1:0] window_open;
-  logic     [NumCarriers-1:0] held_open;
-  logic     [NumCarriers-1:0] queued;
-  position_t                tail_fill     [NumCarriers];
-  position_t                region_fill   [NumCarriers];
-  logic                     full;
-  logic                     store;
-  logic                     overrun;
-  logic                     ring_write;
-  logic      [CarrierW-1:0] ring_carrier;
-  position_t                ring_position;
-  logic      [   BeatW-1:0] ring_data;
-  logic      [  IndexW-1:0] beat_index;
-  logic      [  IndexW-1:0] event_index;
-  logic      [  IndexW-1:0] tail_index;
-  logic      [  IndexW-1:0] ring_index;
+  // of a queued region, is an overrun and is not written.
+  position_t                   stored        [NumCarriers];
+  position_t                   tail          [NumCarriers];
+  position_t                   newest_base   [NumCarriers];
+  position_t                   base          [NumCarriers];
+  pending_t                    pending       [NumCarriers];
+  pending_t                    pending_next  [NumCarriers];
+  logic      [NumCarriers-1:0] queued;
+  position_t                   tail_fill     [NumCarriers];
+  position_t                   region_fill   [NumCarriers];
+  position_t                   newest_fill   [NumCarriers];
+  logic                        full;
+  logic                        store;
+  logic                        overrun;
+  logic                        give_back;
+  logic                        ring_write;
+  logic      [   CarrierW-1:0] ring_carrier;
+  position_t                   ring_position;
+  logic      [      BeatW-1:0] ring_data;
+  logic      [     IndexW-1:0] beat_index;
+  logic      [     IndexW-1:0] start_index;
+  logic      [     IndexW-1:0] answer_index;
+  logic      [     IndexW-1:0] push_index;
+  logic      [     IndexW-1:0] done_index;
+  logic      [     IndexW-1:0] ring_index;
+  position_t                   push_position;
 
-  assign beat_index  = IndexW'(beat_carrier);
-  assign event_index = IndexW'(event_carrier);
-  assign tail_index  = IndexW'(tail_carrier);
-  assign ring_index  = IndexW'(ring_carrier);
+  assign beat_index    = IndexW'(beat_carrier);
+  assign start_index   = IndexW'(start_carrier);
+  assign answer_index  = IndexW'(answer_carrier);
+  assign push_index    = IndexW'(push_carrier);
+  assign done_index    = IndexW'(done_carrier);
+  assign ring_index    = IndexW'(ring_carrier);
+  assign push_position = push_count[PositionW-1:0];
 
   always_comb begin
     for (int c = 0; c < NumCarriers; c++) begin
       tail_fill[c]   = stored[c] - tail[c];
       region_fill[c] = stored[c] - base[c];
+      newest_fill[c] = stored[c] - newest_base[c];
     end
   end
 
@@ -123,73 +134,57 @@ module oc_demod_ring_fv
     end
   end
 
-  logic event_start;
-  logic event_drop;
-  logic event_push;
-  logic event_done;
-  logic event_hold;
-  logic event_drop_held;
-  logic event_promote;
+  // Answers come in request order, so a carrier's answer is for its newest
+  // window exactly when that is its only lookup unanswered. A miss gives the
+  // window's beats back only then, and only when no start of the carrier
+  // comes in the same cycle. A beat decided in that cycle goes back with them.
+  assign give_back = answer_valid && !answer_hit && (pending[answer_index] == pending_t'(1)) &&
+      !(start_valid && start_index == answer_index);
 
-  assign event_start     = event_valid && (event_kind == EventStart);
-  assign event_drop      = event_valid && (event_kind == EventDrop);
-  assign event_push      = event_valid && (event_kind == EventPush);
-  assign event_done      = event_valid && (event_kind == EventDone);
-  assign event_hold      = event_valid && (event_kind == EventHold);
-  assign event_drop_held = event_valid && (event_kind == EventDropHeld);
-  assign event_promote   = event_valid && (event_kind == EventPromote);
+  always_comb begin
+    for (int c = 0; c < NumCarriers; c++) begin
+      pending_next[c] = pending[c];
+      if (start_valid && start_index == IndexW'(c)) begin
+        pending_next[c] = pending_next[c] + 1'b1;
+      end
+      if (answer_valid && answer_index == IndexW'(c)) begin
+        pending_next[c] = pending_next[c] - 1'b1;
+      end
+    end
+  end
 
-  // A dropped window gives its beats back unless a held start has stored
-  // beats after them. A dropped held start always gives its beats back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_open <= '0;
-      held_open   <= '0;
-      queued      <= '0;
+      queued <= '0;
       for (int c = 0; c < NumCarriers; c++) begin
         stored[c]      <= '0;
         tail[c]        <= '0;
-        window_base[c] <= '0;
-        held_base[c]   <= '0;
+        newest_base[c] <= '0;
         base[c]        <= '0;
+        pending[c]     <= '0;
       end
     end else begin
       if (store) begin
         stored[beat_index] <= stored[beat_index] + 1'b1;
       end
-      if (tail_step) begin
-        tail[tail_index] <= tail[tail_index] + 1'b1;
+      if (give_back) begin
+        stored[answer_index] <= newest_base[answer_index];
       end
-      if (event_start) begin
-        window_base[event_index] <= stored[event_index];
-        window_open[event_index] <= 1'b1;
-      end
-      if (event_drop) begin
-        window_open[event_index] <= 1'b0;
-        if (!held_open[event_index]) begin
-          stored[event_index] <= window_base[event_index];
+      for (int c = 0; c < NumCarriers; c++) begin
+        pending[c] <= pending_next[c];
+        if (tail_move[c]) begin
+          tail[c] <= tail_count[c][PositionW-1:0];
         end
       end
-      if (event_push) begin
-        base[event_index]        <= window_base[event_index];
-        window_open[event_index] <= 1'b0;
-        queued[event_index]      <= 1'b1;
+      if (start_valid) begin
+        newest_base[start_index] <= stored[start_index];
       end
-      if (event_done) begin
-        queued[event_index] <= 1'b0;
+      if (push_valid) begin
+        base[push_index]   <= push_position;
+        queued[push_index] <= 1'b1;
       end
-      if (event_hold) begin
-        held_base[event_index] <= stored[event_index];
-        held_open[event_index] <= 1'b1;
-      end
-      if (event_drop_held) begin
-        stored[event_index]    <= held_base[event_index];
-        held_open[event_index] <= 1'b0;
-      end
-      if (event_promote) begin
-        window_base[event_index] <= held_base[event_index];
-        window_open[event_index] <= 1'b1;
-        held_open[event_index]   <= 1'b0;
+      if (done_valid) begin
+        queued[done_index] <= 1'b0;
       end
     end
   end
@@ -225,20 +220,25 @@ module oc_demod_ring_fv
   // Environment
   // ---------------------------------------------------------------------------
   // The pipeline reads from its tail up to the last beat decided, and the UW
-  // engine from its region's base while the region is queued. Neither the
-  // ingest nor the pipeline passes the start of a window that is not yet
-  // queued, or of a held start, because their bursts are not known to the
-  // pipeline before their regions are decided.
-  position_t              uw_position;
-  position_t              track_position;
-  position_t              uw_offset;
-  position_t              track_offset;
-  logic      [IndexW-1:0] uw_index;
-  logic      [IndexW-1:0] track_index;
-  logic                   tail_legal;
-  logic                   uw_legal;
-  logic                   track_legal;
-  logic                   event_legal;
+  // engine from its region's base while the region is queued. The windows
+  // waiting in a list are not kept one by one. A region may instead take any
+  // base from the tail to the last beat decided, where every listed window
+  // starts. Neither that base nor the tail passes the newest window's base
+  // while its lookup is unanswered, because its beats can still be given back.
+  position_t                   uw_position;
+  position_t                   track_position;
+  position_t                   uw_offset;
+  position_t                   track_offset;
+  position_t                   push_offset;
+  logic      [     IndexW-1:0] uw_index;
+  logic      [     IndexW-1:0] track_index;
+  logic      [NumCarriers-1:0] tail_legal;
+  logic                        uw_legal;
+  logic                        track_legal;
+  logic                        start_legal;
+  logic                        answer_legal;
+  logic                        push_legal;
+  logic                        done_legal;
 
   assign uw_position = uw_count[PositionW-1:0];
   assign track_position = track_count[PositionW-1:0];
@@ -247,35 +247,41 @@ module oc_demod_ring_fv
 
   assign uw_offset = uw_position - base[uw_index];
   assign track_offset = track_position - tail[track_index];
-
-  assign tail_legal = !tail_step || ((tail_fill[tail_index] != '0) &&
-      (!window_open[tail_index] || tail[tail_index] != window_base[tail_index]) &&
-      (!held_open[tail_index] || tail[tail_index] != held_base[tail_index]));
-  assign uw_legal = !uw_valid || (queued[uw_index] && (uw_offset < region_fill[uw_index]));
-  assign track_legal = !track_valid || (track_offset < tail_fill[track_index]);
+  assign push_offset = push_position - tail[push_index];
 
   always_comb begin
-    case (event_kind)
-      EventStart:    event_legal = !window_open[event_index] && !held_open[event_index];
-      EventPush:     event_legal = window_open[event_index] && !queued[event_index];
-      EventDrop:     event_legal = window_open[event_index];
-      EventDone:     event_legal = queued[event_index];
-      EventHold:     event_legal = !held_open[event_index];
-      EventDropHeld: event_legal = held_open[event_index];
-      EventPromote:  event_legal = held_open[event_index] && !window_open[event_index];
-      default:       event_legal = 1'b0;
-    endcase
+    for (int c = 0; c < NumCarriers; c++) begin
+      position_t offset;
+
+      offset = tail_count[c][PositionW-1:0] - tail[c];
+      tail_legal[c] = !tail_move[c] || ((offset <= tail_fill[c]) &&
+          (pending[c] == '0 || offset <= position_t'(newest_base[c] - tail[c])));
+    end
   end
+
+  assign uw_legal = !uw_valid || (queued[uw_index] && (uw_offset < region_fill[uw_index]));
+  assign track_legal = !track_valid || (track_offset < tail_fill[track_index]);
+  assign start_legal = !start_valid || (pending[start_index] < pending_t'(Lookups));
+  assign answer_legal = !answer_valid || (pending[answer_index] != '0);
+  assign push_legal = !push_valid || (!queued[push_index] && (push_offset <= tail_fill[push_index]) &&
+      (pending[push_index] == '0 ||
+       push_offset <= position_t'(newest_base[push_index] - tail[push_index])));
+  assign done_legal = !done_valid || queued[done_index];
 
   always_comb begin
     if (rst_n) begin
       m_beat_carrier : assume (!beat_valid || 32'(beat_carrier) < NumCarriers);
-      m_event_carrier : assume (!event_valid || 32'(event_carrier) < NumCarriers);
-      m_tail_carrier : assume (!tail_step || 32'(tail_carrier) < NumCarriers);
+      m_start_carrier : assume (!start_valid || 32'(start_carrier) < NumCarriers);
+      m_answer_carrier : assume (!answer_valid || 32'(answer_carrier) < NumCarriers);
+      m_push_carrier : assume (!push_valid || 32'(push_carrier) < NumCarriers);
+      m_done_carrier : assume (!done_valid || 32'(done_carrier) < NumCarriers);
       m_uw_carrier : assume (!uw_valid || 32'(uw_carrier) < NumCarriers);
       m_track_carrier : assume (!track_valid || 32'(track_carrier) < NumCarriers);
-      m_event_legal : assume (!event_valid || event_legal);
-      m_tail_legal : assume (tail_legal);
+      m_start_legal : assume (start_legal);
+      m_answer_legal : assume (answer_legal);
+      m_push_legal : assume (push_legal);
+      m_done_legal : assume (done_legal);
+      m_tail_legal : assume (&tail_legal);
       m_uw_legal : assume (uw_legal);
       m_track_legal : assume (track_legal);
     end
@@ -325,22 +331,30 @@ module oc_demod_ring_fv
     end
   end
 
+
 `ifdef OC_FV_COVER
   // The cover task stores beats of the tracked carrier only, with two data
   // bits, and keeps every other event on its carrier pair, which only narrows
   // the traces it searches.
+  logic [IndexW-2:0] tracked_pair;
+
+  assign tracked_pair = tracked_carrier[IndexW-1:1];
+
   always_comb begin
     if (rst_n) begin
       m_cover_beats : assume (!beat_valid || IndexW'(beat_carrier) == tracked_carrier);
       m_cover_data : assume (beat_data[BeatW-1:2] == '0);
       m_cover_pair :
-      assume ((!event_valid || event_index[IndexW-1:1] == tracked_carrier[IndexW-1:1]) &&
-              (!tail_step || tail_index[IndexW-1:1] == tracked_carrier[IndexW-1:1]) &&
-              (!uw_valid || uw_index[IndexW-1:1] == tracked_carrier[IndexW-1:1]) &&
-              (!track_valid || track_index[IndexW-1:1] == tracked_carrier[IndexW-1:1]));
+      assume ((!start_valid || start_index[IndexW-1:1] == tracked_pair) &&
+              (!answer_valid || answer_index[IndexW-1:1] == tracked_pair) &&
+              (!push_valid || push_index[IndexW-1:1] == tracked_pair) &&
+              (!done_valid || done_index[IndexW-1:1] == tracked_pair) &&
+              (!uw_valid || uw_index[IndexW-1:1] == tracked_pair) &&
+              (!track_valid || track_index[IndexW-1:1] == tracked_pair));
     end
   end
 `endif
+
 
   // ---------------------------------------------------------------------------
   // Reads in flight
@@ -413,6 +427,7 @@ module oc_demod_ring_fv
       (ring_position == tracked_position));
   assign tracked_needed = tracked_in_tail || tracked_in_region;
 
+
   always_comb begin
     if (rst_n) begin
       // Reads of the tracked beat
@@ -441,19 +456,9 @@ module oc_demod_ring_fv
       if (rst_n) begin
         l_occupancy : assert (tail_fill[c] <= position_t'(Depth));
         l_region_occupancy : assert (!queued[c] || region_fill[c] <= position_t'(Depth));
-        l_window_order :
-        assert (!window_open[c] || position_t'(window_base[c] - tail[c]) <= tail_fill[c]);
-        l_held_order :
-        assert (!held_open[c] || position_t'(held_base[c] - tail[c]) <= tail_fill[c]);
-        l_held_after_window :
-        assert (!(window_open[c] && held_open[c]) ||
-                position_t'(window_base[c] - tail[c]) <= position_t'(held_base[c] - tail[c]));
-        l_window_after_region :
-        assert (!(queued[c] && window_open[c]) ||
-                position_t'(window_base[c] - base[c]) <= region_fill[c]);
-        l_held_after_region :
-        assert (!(queued[c] && held_open[c]) ||
-                position_t'(held_base[c] - base[c]) <= region_fill[c]);
+        l_newest_order : assert (pending[c] == '0 || newest_fill[c] <= tail_fill[c]);
+        l_newest_after_region :
+        assert (!(queued[c] && pending[c] != '0) || newest_fill[c] <= region_fill[c]);
       end
     end
   end
@@ -489,12 +494,17 @@ module oc_demod_ring_fv
       c_uw_read : cover (uw_check[1] && uw_read.rsp_valid && wrap_seen);
       c_uw_next_row : cover (uw_next_check[1] && tracked_position[AddrW-1:0] == '0);
       c_conflict : cover (track_check[1] && conflict_seen);
-      c_drop : cover (event_drop && wrap_seen);
+      c_give_back : cover (give_back && queued[answer_index] && wrap_seen);
+      c_miss_at_start :
+      cover (answer_valid && !answer_hit && pending[answer_index] == pending_t'(1) &&
+             start_valid && start_index == answer_index);
+      c_miss_older : cover (answer_valid && !answer_hit && pending[answer_index] > pending_t'(1));
       c_region_full :
       cover (overrun && queued[beat_index] && tail_fill[beat_index] < position_t'(Depth));
-      c_start_queued : cover (event_start && queued[event_index] && wrap_seen);
-      c_held_read : cover (track_check[1] && held_open[tracked_carrier] && queued[tracked_carrier]);
-      c_drop_held : cover (event_drop_held && wrap_seen);
+      c_start_queued : cover (start_valid && queued[start_index] && wrap_seen);
+      c_list_read :
+      cover (track_check[1] && wrap_seen && queued[tracked_carrier] &&
+             pending[tracked_carrier] > pending_t'(1));
     end
   end
 

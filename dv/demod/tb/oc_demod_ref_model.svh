@@ -7,9 +7,11 @@
 // block's own timing (reservation drops, LLR and report drops, ring overrun,
 // the superframe n + 2 close of a finished window) are left to the
 // scoreboard's knobs. A record taken while the lookup of its window start is
-// under way gets both of its outcomes as twins. A sample beat is held until a
-// call of a later cycle arrives, so that a list beat of the same cycle is
-// taken first whatever order the monitors report them in.
+// under way gets both of its outcomes as twins, and so does a record found by
+// a lookup that may not yet have reached the table when its bank closes. A
+// sample beat is held until a call of a later cycle arrives, so that a list
+// beat of the same cycle is taken first whatever order the monitors report
+// them in.
 
 // ---------------------------------------------------------------------------
 // One superframe bank of the burst table
@@ -31,7 +33,9 @@ class oc_demod_ref_table;
   bit       [12:0] tid          [Slots];
   bit       [ 3:0] modcod       [Slots];
   longint          taken        [Slots];
+  longint          looked_cycle [Slots];
   oc_demod_ref_group late_twin  [Slots];
+  oc_demod_ref_group found      [Slots];
 
   function void open(bit [23:0] sf_in, bit [7:0] epoch_in, int bank);
     live         = 1;
@@ -50,6 +54,7 @@ class oc_demod_ref_table;
           valid[c*320+s]     = 0;
           looked[c*320+s]    = 0;
           late_twin[c*320+s] = null;
+          found[c*320+s]     = null;
         end
     live = 0;
   endfunction
@@ -226,6 +231,7 @@ class oc_demod_ref_model;
   int unsigned                uncertain_writes;
   int unsigned                unchecked_reads;
   int unsigned                lookup_races;
+  int unsigned                close_races;
 
   function new();
     for (int s = 0; s < 256; s++) tables[s] = null;
@@ -853,7 +859,8 @@ class oc_demod_ref_model;
     win         = windows[carrier];
     entry_index = carrier * 320 + slot;
     if (!table_bank.valid[entry_index] || table_bank.looked[entry_index]) return 0;
-    table_bank.looked[entry_index] = 1;
+    table_bank.looked[entry_index]       = 1;
+    table_bank.looked_cycle[entry_index] = cycle;
     late = table_bank.late_twin[entry_index];
     if (late != null && late.matched) return 1;
 
@@ -866,6 +873,7 @@ class oc_demod_ref_model;
     end
     if (table_bank.modcod_bank < 0) begin
       group = side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusNoEpoch);
+      table_bank.found[entry_index] = group;
       if (late != null) begin
         late.twin  = group;
         group.twin = late;
@@ -875,6 +883,7 @@ class oc_demod_ref_model;
 
     group       = new_group(table_bank, carrier, slot);
     group.order = GroupInOrder;
+    table_bank.found[entry_index] = group;
     burst_refs[group.modcod_bank]++;
     if (late != null) begin
       late.twin  = group;
@@ -1006,12 +1015,31 @@ class oc_demod_ref_model;
               gap.twin  = late;
               late.twin = gap;
             end
-          end
+          end else if (table_bank.valid[c*320+s]) close_race(cycle, table_bank, c, s);
     if (table_bank.modcod_bank >= 0) begin
       table_refs[table_bank.modcod_bank]--;
       release_bank(table_bank.modcod_bank, cycle + close_margin);
     end
     table_bank.clear();
+  endfunction
+
+  // A lookup reaches the table up to LookupCycles after its window start, so
+  // a record looked up that recently may still be unlooked when the bank
+  // closes and leave as GAP instead. The found group gets a GAP twin.
+  function void close_race(longint cycle, oc_demod_ref_table table_bank, int carrier, int slot);
+    oc_demod_ref_group found;
+    oc_demod_ref_group gap;
+    int index;
+    index = carrier * 320 + slot;
+    found = table_bank.found[index];
+    if (found == null || found.twin != null || found.withdrawn || found.matched) return;
+    if (cycle - table_bank.looked_cycle[index] > LookupCycles) return;
+    close_races++;
+    gap        = side_group(cycle, table_bank, carrier, slot, oc_demod_pkg::StatusGap);
+    gap.twin   = found;
+    found.twin = gap;
+    if (found.order == GroupInOrder && windows[carrier].open && windows[carrier].group == found)
+      twin_refs[found.modcod_bank]++;
   endfunction
 
   // ---------------------------------------------------------------------------

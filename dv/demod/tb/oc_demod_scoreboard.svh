@@ -177,12 +177,19 @@ class oc_demod_scoreboard;
   endfunction
 
   // Of two twins, the LATE one stands for a LATE header and the other for
-  // any other header
+  // any other header. Of a found group and the GAP twin of its bank close,
+  // the one whose header status is seen is taken, and the first found when
+  // both match, because both then carry the same beats.
   static function oc_demod_ref_group pick_twin(oc_demod_ref_group expected,
                                                oc_demod_seen_group seen);
-    bit late;
-    late = seen.header[61:59] == oc_demod_pkg::StatusLate;
-    if (expected.twin != null && (expected.status == oc_demod_pkg::StatusLate) != late)
+    bit       late;
+    bit [2:0] status;
+    status = seen.header[61:59];
+    late   = status == oc_demod_pkg::StatusLate;
+    if (expected.twin == null) return expected;
+    if ((expected.status == oc_demod_pkg::StatusLate) != late) return expected.twin;
+    if (!late && expected.twin.status != oc_demod_pkg::StatusLate &&
+        expected.header_status != status && expected.twin.header_status == status)
       return expected.twin;
     return expected;
   endfunction

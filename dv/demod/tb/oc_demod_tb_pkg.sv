@@ -26,6 +26,7 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_directed.svh"
   `include "oc_demod_tests_side.svh"
   `include "oc_demod_tests_review2.svh"
+  `include "oc_demod_tests_probe.svh"
   `include "oc_demod_tests_drain.svh"
   `include "oc_demod_tests_mix.svh"
   `include "oc_demod_tests_coverage.svh"

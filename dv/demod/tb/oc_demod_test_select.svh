@@ -213,6 +213,14 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_full_start t = new(env);
       test = t;
     end
+    "close_queue": begin
+      oc_demod_test_close_queue t = new(env);
+      test = t;
+    end
+    "unwritten_slot": begin
+      oc_demod_test_unwritten_slot t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -8,7 +8,8 @@
 // burst keeps its place in its carrier's order. The burst of a skipped
 // region carries the status of its window's end (GAP or OVERRUN). done
 // returns once per region when the engine has read it and decided, with the
-// detection result.
+// detection result. waiting marks the carriers whose estimate the symbol
+// pipeline has yet to take.
 interface oc_demod_region_if;
   import oc_demod_pkg::*;
 
@@ -23,9 +24,12 @@ interface oc_demod_region_if;
   logic                done;
   logic [CarrierW-1:0] done_carrier;
   logic                done_detected;
+  logic [Carriers-1:0] waiting;
 
   modport queue(output valid, input ready, output carrier, output base, output window,
-                output skip, output burst, input done, input done_carrier, input done_detected);
+                output skip, output burst, input done, input done_carrier, input done_detected,
+                input waiting);
   modport engine(input valid, output ready, input carrier, input base, input window,
-                 input skip, input burst, output done, output done_carrier, output done_detected);
+                 input skip, input burst, output done, output done_carrier, output done_detected,
+                 output waiting);
 endinterface

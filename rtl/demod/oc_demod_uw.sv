@@ -276,6 +276,7 @@ module oc_demod_uw
   assign estimate.rd_searched = read_entry.searched;
   assign estimate.rd_base     = read_entry.base;
   assign estimate.ready       = entry_ready;
+  assign region.waiting       = entry_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

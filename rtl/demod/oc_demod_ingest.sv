@@ -1,11 +1,13 @@
 // =============================================================================
-// oc_demod_ingest.sv : sample intake, burst windows and UW region queue
+// oc_demod_ingest.sv : sample intake, open windows and lookups
 // =============================================================================
 
 module oc_demod_ingest
   import oc_demod_pkg::*;
 #(
-    localparam int unsigned LookupW = $clog2(Carriers) + 1
+    localparam int unsigned LookupW = $clog2(Carriers) + 1,
+    localparam int unsigned Windows = 256,
+    localparam int unsigned EntryW  = $clog2(Windows)
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,27 +50,6 @@ module oc_demod_ingest
   // Symbols of a superframe on class k
   function automatic logic [SymbolW-1:0] symbol_limit(input logic [ClassW-1:0] class_id);
     return SymbolW'((SlotsPerSf * 1024) >> class_id);
-  endfunction
-
-  // Lowest carrier of a set, one-hot, from a prefix of ORs
-  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] due);
-    logic [Carriers-1:0] below;
-    below = due;
-    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
-      below = below | (below << distance);
-    end
-    return due & ~(below << 1);
-  endfunction
-
-  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
-    logic [CarrierW-1:0] index;
-    index = '0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (one_hot[c]) begin
-        index = index | CarrierW'(c);
-      end
-    end
-    return index;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -148,51 +129,37 @@ module oc_demod_ingest
   end
 
   // ---------------------------------------------------------------------------
-  // Window state
+  // Open windows
   // ---------------------------------------------------------------------------
-  // active:   a window exists, from its start until its end and region are sent
-  // hit:      the lookup answered with a burst that could reserve
-  // storing:  beats of the open window go into the ring, the held start's
-  //           window while one is held
-  // reached:  the last beat of the UW region is stored
-  // ended:    the window ended, status holds why
-  // turn:     half of the burst store that holds the window's burst
-  // held:     a window start waits for the last window to send its region and
-  //           end, with its own base, W, class, reached flag and status
-  logic [Carriers-1:0] active;
-  logic [Carriers-1:0] hit;
+  // storing:  beats of the carrier's newest window go into the ring
+  // reached:  the last beat of its UW region is stored
+  // holds:    it still holds its pool entry (lookup unanswered, or kept and
+  //           its region not yet out of the queue)
+  // searched: its region was queued while it was the head, so an undetected
+  //           UW ends it
   logic [Carriers-1:0] storing;
   logic [Carriers-1:0] reached;
-  logic [Carriers-1:0] ended;
-  logic [Carriers-1:0] region_sent;
-  logic [Carriers-1:0] end_sent;
+  logic [Carriers-1:0] holds;
+  logic [Carriers-1:0] searched;
+  logic [ StatusW-1:0] status      [Carriers];
+  logic [ WindowW-1:0] latched     [Carriers];
+  logic [  ClassW-1:0] class_of    [Carriers];
+  logic [  SfTagW-1:0] window_sf   [Carriers];
+  logic [ SymbolW-1:0] next_symbol [Carriers];
+  logic [  CountW-1:0] base        [Carriers];
+  logic [  CountW-1:0] stored      [Carriers];
+  logic [  EntryW-1:0] window_entry[Carriers];
+
+  // From the window lists
+  logic                free_valid;
+  logic [  EntryW-1:0] free_entry;
+  logic [Carriers-1:0] search_open;
   logic [Carriers-1:0] busy;
-  logic [Carriers-1:0] turn;
-  logic [Carriers-1:0] held;
-  logic [Carriers-1:0] held_reached;
-  logic [ StatusW-1:0] status           [Carriers];
-  logic [ WindowW-1:0] latched          [Carriers];
-  logic [  ClassW-1:0] class_of         [Carriers];
-  logic [  SfTagW-1:0] window_sf        [Carriers];
-  logic [ SymbolW-1:0] next_symbol      [Carriers];
-  logic [  CountW-1:0] base             [Carriers];
-  logic [  CountW-1:0] stored           [Carriers];
-  logic [  CountW-1:0] shown            [Carriers];
-  logic [  CountW-1:0] held_base        [Carriers];
-  logic [ WindowW-1:0] held_window      [Carriers];
-  logic [  ClassW-1:0] held_class       [Carriers];
-  logic [ StatusW-1:0] held_status      [Carriers];
-
-  // Fields of the region in the queue or the UW engine, from its push
-  typedef struct packed {
-    logic [CountW-1:0]  base;
-    logic [WindowW-1:0] window;
-    logic               skip;
-    logic [StatusW-1:0] status;
-    logic               turn;
-  } region_entry_t;
-
-  region_entry_t entry[Carriers];
+  logic [  CountW-1:0] region_base [Carriers];
+  logic                pop_free;
+  logic [CarrierW-1:0] pop_carrier;
+  logic [  EntryW-1:0] pop_entry;
+  logic [  CountW-1:0] shown       [Carriers];
 
   // ---------------------------------------------------------------------------
   // Beat rules
@@ -200,6 +167,9 @@ module oc_demod_ingest
   logic [ OffsetW-1:0] offset;
   logic [ WindowW-1:0] beat_window;
   logic [  CountW-1:0] beat_stored;
+  logic                beat_storing;
+  logic [  SfTagW-1:0] beat_window_sf;
+  logic [ SymbolW-1:0] beat_next_symbol;
   logic [Carriers-1:0] ring_full;
   logic                bad;
   logic                open;
@@ -210,59 +180,24 @@ module oc_demod_ingest
   logic                at_start;
   logic                opening;
   logic                start;
-  logic                restart;
-  logic                hold;
-  logic                replace;
   logic                store;
   logic                at_region_last;
   logic                at_window_last;
   logic                lookup_room;
 
-  logic                beat_storing;
-  logic [  SfTagW-1:0] beat_window_sf;
-  logic [ SymbolW-1:0] beat_next_symbol;
-  logic                beat_free;
-  logic                beat_cuttable;
-  logic                beat_held;
-  logic [  CountW-1:0] beat_held_base;
-  logic                beat_region_sent;
-  logic [  CountW-1:0] beat_base;
-  logic [  ClassW-1:0] beat_class;
-  logic                beat_turn;
-
-  // A carrier is free for a start when its last window has sent its region
-  // and end or was dropped, and cuttable when its open window has its answer
-  // and has either sent its region or can still send a skipped one at once.
-  // The W that bounds the open window is the held start's while one is held.
   always_comb begin
     beat_window      = '0;
     beat_stored      = '0;
     beat_storing     = 1'b0;
     beat_window_sf   = '0;
     beat_next_symbol = '0;
-    beat_free        = 1'b0;
-    beat_cuttable    = 1'b0;
-    beat_held        = 1'b0;
-    beat_held_base   = '0;
-    beat_region_sent = 1'b0;
-    beat_base        = '0;
-    beat_class       = '0;
-    beat_turn        = 1'b0;
     for (int c = 0; c < Carriers; c++) begin
       if (beat_here[c]) begin
-        beat_window      = beat_window | (held[c] ? held_window[c] : latched[c]);
+        beat_window      = beat_window | latched[c];
         beat_stored      = beat_stored | stored[c];
         beat_storing     = beat_storing | storing[c];
         beat_window_sf   = beat_window_sf | window_sf[c];
         beat_next_symbol = beat_next_symbol | next_symbol[c];
-        beat_free        = beat_free | !active[c];
-        beat_cuttable    = beat_cuttable | (hit[c] && (region_sent[c] || (!reached[c] && !busy[c])));
-        beat_held        = beat_held | held[c];
-        beat_held_base   = beat_held_base | held_base[c];
-        beat_region_sent = beat_region_sent | region_sent[c];
-        beat_base        = beat_base | base[c];
-        beat_class       = beat_class | class_of[c];
-        beat_turn        = beat_turn | turn[c];
       end
     end
   end
@@ -270,13 +205,13 @@ module oc_demod_ingest
   // Whether each carrier's ring is full is worked out for all carriers, and
   // the beat's carrier picks its bit, so that no subtraction follows the
   // carrier's state read. The region term takes the queued region's own base,
-  // because the carrier's window can already be the next one.
+  // because the carrier's newest window is a later one by then.
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
       logic [CountW-1:0] behind_tail;
       logic [CountW-1:0] behind_region;
       behind_tail   = stored[c] - window.tail[c];
-      behind_region = stored[c] - entry[c].base;
+      behind_region = stored[c] - region_base[c];
       ring_full[c]  = (behind_tail >= RingFull) || (busy[c] && (behind_region >= RingFull));
     end
   end
@@ -293,20 +228,14 @@ module oc_demod_ingest
   assign follow = open && contiguous;
   assign gap = open && !contiguous;
 
-  // Every beat at offset 16 - W of a carrier with a list opens a window. It
-  // starts at once on a free carrier or as a cut, and is held otherwise: its
-  // beats are stored, and its window state and lookup wait until the last
-  // window has sent its region and end. A second opening before that takes
-  // the held start's place and gives its beats back, so the earlier record
-  // stays in the burst table for the bank close.
+  // Every beat at offset 16 - W of a carrier with a list starts a window,
+  // and ends the open one with GAP when it cuts it. A start needs room for
+  // its lookup and a free pool entry.
   assign at_start = offset == WindowStart - OffsetW'(settings.cfg.window);
   assign opening = beat_valid && !bad && lookup.info_present && at_start && !follow;
-  assign start = opening && lookup_room && !beat_held && (beat_free || (beat_cuttable && gap));
-  assign restart = start && gap;
-  assign hold = opening && !start;
-  assign replace = opening && beat_held;
+  assign start = opening && lookup_room && free_valid;
 
-  assign store = (follow || opening) && !full;
+  assign store = (follow || start) && !full;
   assign at_region_last = offset == RegionLast + OffsetW'(beat_window);
   assign at_window_last = offset == WindowLast + OffsetW'(beat_window);
 
@@ -324,7 +253,7 @@ module oc_demod_ingest
   always_ff @(posedge clk) begin
     if (store) begin
       ring_carrier <= beat_carrier;
-      ring_addr    <= replace ? beat_held_base[RingAddrW-1:0] : beat_stored[RingAddrW-1:0];
+      ring_addr    <= beat_stored[RingAddrW-1:0];
       ring_data    <= beat_data;
     end
   end
@@ -333,7 +262,8 @@ module oc_demod_ingest
   // Superframe sweep
   // ---------------------------------------------------------------------------
   // Windows left open two superframes behind the input are closed with GAP,
-  // one carrier per cycle.
+  // one carrier per cycle. The swept carrier is also kept one-hot, so that
+  // the refill server can pass it over without a decode.
   logic [CarrierW-1:0] sweep_index;
   logic [  SfTagW-1:0] sweep_behind;
   logic                sweep;
@@ -344,8 +274,6 @@ module oc_demod_ingest
       !sweep_behind[SfTagW-1] && !(beat_valid && (beat_carrier == sweep_index)) &&
       !(region.done && (region.done_carrier == sweep_index));
 
-  // The swept carrier is also kept one-hot, so that the promotion pick below
-  // starts from a register and not from a decode of the index.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_index <= '0;
@@ -357,58 +285,25 @@ module oc_demod_ingest
   end
 
   // ---------------------------------------------------------------------------
-  // Promotion of held starts
-  // ---------------------------------------------------------------------------
-  // One held start per cycle takes the window state and makes its lookup. It
-  // waits in a cycle with a beat at offset 16 - W, which can start a window
-  // and so takes the lookup queue, and while its own carrier has a beat or is
-  // the one the sweep looks at. Its slot is that of its next symbol index,
-  // which stays inside the slot up to the window's last beat.
-  logic [Carriers-1:0] promote_due;
-  logic [Carriers-1:0] promote_first;
-  logic                promote;
-  logic [CarrierW-1:0] promote_carrier;
-  logic [  SfTagW-1:0] promote_sf;
-  logic [   SlotW-1:0] promote_slot;
-
-  always_comb begin
-    for (int c = 0; c < Carriers; c++) begin
-      promote_due[c] = held[c] && !active[c] && !(beat_valid && beat_here[c]) && !sweep_here[c];
-    end
-  end
-
-  assign promote_first   = lowest(promote_due);
-  assign promote         = (promote_due != '0) && !(beat_valid && at_start) && lookup_room;
-  assign promote_carrier = index_of(promote_first);
-
-  always_comb begin
-    promote_sf   = '0;
-    promote_slot = '0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (promote_first[c]) begin
-        promote_sf   = promote_sf | window_sf[c];
-        promote_slot = promote_slot | next_symbol[c][SymbolW-1:OffsetW];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Lookup requests
   // ---------------------------------------------------------------------------
-  // One entry per window start or promotion, kept in that order. Entries
-  // between head and issue wait for their answer, those between issue and
-  // tail for the burst table.
+  // One entry per window start, kept in that order. Entries between head and
+  // issue wait for their answer, those between issue and tail for the burst
+  // table.
   logic [CarrierW-1:0] lookup_carrier[Carriers];
   logic [  SfTagW-1:0] lookup_sf     [Carriers];
   logic [   SlotW-1:0] lookup_slot   [Carriers];
+  logic [  EntryW-1:0] lookup_entry  [Carriers];
   logic [ LookupW-1:0] lookup_head;
   logic [ LookupW-1:0] lookup_issue;
   logic [ LookupW-1:0] lookup_tail;
   logic [CarrierW-1:0] issue_index;
+  logic [CarrierW-1:0] head_index;
   logic                request_take;
 
   assign lookup_room        = (lookup_tail - lookup_head) != LookupW'(Carriers);
   assign issue_index        = lookup_issue[CarrierW-1:0];
+  assign head_index         = lookup_head[CarrierW-1:0];
   assign lookup.req_valid   = (lookup_issue != lookup_tail);
   assign lookup.req_carrier = lookup_carrier[issue_index];
   assign lookup.req_sf      = lookup_sf[issue_index];
@@ -423,7 +318,7 @@ module oc_demod_ingest
     end else begin
       lookup_head  <= lookup_head + LookupW'(lookup.rsp_valid);
       lookup_issue <= lookup_issue + LookupW'(request_take);
-      lookup_tail  <= lookup_tail + LookupW'(start || promote);
+      lookup_tail  <= lookup_tail + LookupW'(start);
     end
   end
 
@@ -432,19 +327,24 @@ module oc_demod_ingest
       lookup_carrier[lookup_tail[CarrierW-1:0]] <= beat_carrier;
       lookup_sf[lookup_tail[CarrierW-1:0]]      <= beat_sf;
       lookup_slot[lookup_tail[CarrierW-1:0]]    <= beat_symbol[SymbolW-1:OffsetW];
-    end else if (promote) begin
-      lookup_carrier[lookup_tail[CarrierW-1:0]] <= promote_carrier;
-      lookup_sf[lookup_tail[CarrierW-1:0]]      <= promote_sf;
-      lookup_slot[lookup_tail[CarrierW-1:0]]    <= promote_slot;
+      lookup_entry[lookup_tail[CarrierW-1:0]]   <= free_entry;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Lookup answers
   // ---------------------------------------------------------------------------
+  // A hit that reserves its output beats is kept. Any other answer (no
+  // record, a NO_EPOCH burst, which the plan unit sends on its side path, or
+  // no reservation) frees the window's entry. The answer's carrier number is
+  // read by the checkers only.
   logic                  answer_valid;
   logic                  answer_hit;
+  // verilator lint_off UNUSEDSIGNAL
   logic   [CarrierW-1:0] answer_carrier;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [Carriers-1:0] answer_here;
+  logic   [  EntryW-1:0] answer_entry;
   burst_t                answer_burst;
   logic                  answer_keep;
   logic                  answer_drop;
@@ -460,7 +360,9 @@ module oc_demod_ingest
   always_ff @(posedge clk) begin
     if (lookup.rsp_valid) begin
       answer_hit     <= lookup.rsp_hit;
-      answer_carrier <= lookup_carrier[lookup_head[CarrierW-1:0]];
+      answer_carrier <= lookup_carrier[head_index];
+      answer_here    <= Carriers'(1) << lookup_carrier[head_index];
+      answer_entry   <= lookup_entry[head_index];
       answer_burst   <= lookup.rsp_burst;
     end
   end
@@ -483,387 +385,151 @@ module oc_demod_ingest
   assign refs.release_bank = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Region and end server
+  // Per-carrier open window update
   // ---------------------------------------------------------------------------
-  // The lowest carrier due is served first. Its choice is kept one-hot, so
-  // that the class and the state updates need no decode.
-  logic [Carriers-1:0] push_due;
-  logic [Carriers-1:0] end_due;
-  logic [Carriers-1:0] push_first;
-  logic [Carriers-1:0] close_first;
-  logic                serve;
-  logic                push;
-  logic [CarrierW-1:0] push_carrier;
-  logic                close;
-  logic [CarrierW-1:0] close_carrier;
+  // A dropped window that is still the carrier's newest gives its beats back.
+  // A beat at offset 16 - W of the carrier in the same cycle may start the
+  // next window from the same count. The early offset test stands for that
+  // start, so that the late start decision stays off the stored count's
+  // select, and otherwise only leaves the dropped beats unused in the ring.
+  logic [Carriers-1:0] answer_own;
+  logic [Carriers-1:0] give_back;
 
-  // A carrier's next region waits until the skipped region of a cut window
-  // has been searched
-  assign push_due      = active & hit & ~region_sent & (reached | ended) & ~busy;
-  assign end_due       = active & hit & ended & ~end_sent;
-  assign push_first    = lowest(push_due);
-  assign close_first   = lowest(end_due);
-  assign serve         = push_due != '0;
-  assign close         = end_due != '0;
-  assign close_carrier = index_of(close_first);
-
-  // Old window of a cut, held for one cycle. In that cycle the pipeline is
-  // shown the new window's base as the carrier's stored count, so that it has
-  // the old window's end before it can read the new window's first beat. The
-  // old fields are taken at every beat to keep the late start off their
-  // enables. hidden selects the shown count, for that cycle and while a start
-  // is held, and cut_region marks a skipped region, so that each keeps a
-  // small load.
-  logic [Carriers-1:0] hidden;
-  logic [Carriers-1:0] cut_region;
-  logic                cut_push;
-  logic [CarrierW-1:0] cut_carrier;
-  logic [  CountW-1:0] cut_base;
-  logic [ WindowW-1:0] cut_window;
-  logic [  ClassW-1:0] cut_class;
-  logic                cut_turn;
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      answer_own[c] = answer_valid && answer_here[c] && holds[c] &&
+          (answer_entry == window_entry[c]);
+      give_back[c] = answer_own[c] && answer_drop && !(beat_valid && beat_here[c] && at_start);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hidden     <= '0;
-      cut_region <= '0;
-      cut_push   <= 1'b0;
-    end else begin
-      hidden     <= ((restart || hold) ? beat_here : '0) | (held & ~(promote ? promote_first : '0));
-      cut_region <= (restart && !beat_region_sent) ? beat_here : '0;
-      cut_push   <= restart && !beat_region_sent;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_valid) begin
-      cut_carrier <= beat_carrier;
-      cut_base    <= beat_base;
-      cut_window  <= beat_window;
-      cut_class   <= beat_class;
-      cut_turn    <= beat_turn;
-    end
-  end
-
-  // The cut's skipped region goes ahead of the regions due
-  assign push         = cut_push || serve;
-  assign push_carrier = cut_push ? cut_carrier : index_of(push_first);
-
-  // The cut's end goes ahead of the ends due
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      window.end_valid <= 1'b0;
-    end else begin
-      window.end_valid <= close || restart;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (restart) begin
-      window.end_carrier <= beat_carrier;
-      window.end_count   <= beat_stored;
-      window.end_status  <= StatusGap;
-    end else if (close) begin
-      window.end_carrier <= close_carrier;
-      window.end_count   <= shown[close_carrier];
-      window.end_status  <= status[close_carrier];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Per-carrier state update
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active      <= '0;
-      hit         <= '0;
-      storing     <= '0;
-      reached     <= '0;
-      ended       <= '0;
-      region_sent <= '0;
-      end_sent    <= '0;
-      busy        <= '0;
-      turn        <= '0;
-      held        <= '0;
+      storing  <= '0;
+      reached  <= '0;
+      holds    <= '0;
+      searched <= '0;
       for (int c = 0; c < Carriers; c++) begin
         stored[c] <= '0;
       end
     end else begin
       for (int c = 0; c < Carriers; c++) begin
         logic beat_now;
-        logic answer_here;
-        logic done_here;
-        logic push_here;
-        logic close_here;
-        logic promote_here;
         logic full_here;
+        logic done_here;
         logic closing;
 
         // The carrier's own full bit stands for full here, so that the ring
         // check is not gathered and spread again before the update.
         beat_now     = beat_valid && beat_here[c];
         full_here    = ring_full[c];
-        answer_here  = answer_valid && (answer_carrier == CarrierW'(c));
         done_here    = region.done && (region.done_carrier == CarrierW'(c));
-        push_here    = push_first[c] && !cut_push;
-        close_here   = close_first[c] && !restart;
-        promote_here = promote_first[c] && promote;
         closing      = beat_now && (gap || (follow && (full_here || at_window_last)));
 
-        // Beats of an open window, which is the held start's while one is held
-        if (beat_now && (follow || opening) && !full_here) begin
+        // Beats of the open window
+        if (beat_now && follow && !full_here) begin
           stored[c]      <= stored[c] + 1'b1;
           next_symbol[c] <= beat_symbol + 1'b1;
         end
         if (beat_now && follow && !full_here && at_region_last) begin
-          if (held[c]) begin
-            held_reached[c] <= 1'b1;
-          end else begin
-            reached[c] <= 1'b1;
-          end
+          reached[c] <= 1'b1;
         end
+
+        // Window ends. A cut's GAP is found ahead of an undetected UW.
         if (closing) begin
           storing[c] <= 1'b0;
-          if (held[c]) begin
-            held_status[c] <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
-          end else begin
-            ended[c]  <= 1'b1;
-            status[c] <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
-          end
-        end else if (done_here && !region.done_detected && storing[c] && region_sent[c] &&
-                     !held[c]) begin
+          status[c]  <= gap ? StatusGap : (full_here ? StatusOverrun : StatusOk);
+        end else if (done_here && !region.done_detected && searched[c] && storing[c]) begin
           storing[c] <= 1'b0;
-          ended[c]   <= 1'b1;
           status[c]  <= StatusMissed;
-        end else if (sweep && (sweep_index == CarrierW'(c))) begin
+        end else if (sweep && sweep_here[c]) begin
           storing[c] <= 1'b0;
-          if (held[c]) begin
-            held_status[c] <= StatusGap;
-          end else begin
-            ended[c]  <= 1'b1;
-            status[c] <= StatusGap;
-          end
+          status[c]  <= StatusGap;
         end
 
-        // Window start. It comes after the end of the window that it cuts, so
-        // that the end need not wait for the start decision.
+        // Answer without a kept burst, and region out of the queue
+        if (answer_own[c] && answer_drop) begin
+          storing[c] <= 1'b0;
+          holds[c]   <= 1'b0;
+        end
+        if (give_back[c]) begin
+          stored[c] <= base[c];
+        end
+        if (pop_free && (pop_carrier == CarrierW'(c)) && (pop_entry == window_entry[c])) begin
+          holds[c] <= 1'b0;
+        end
+        if (search_open[c]) begin
+          searched[c] <= 1'b1;
+        end
+
+        // Window start, after the end of the window that it cuts
         if (beat_now && start) begin
-          active[c]      <= 1'b1;
-          hit[c]         <= 1'b0;
-          storing[c]     <= !full_here;
-          reached[c]     <= 1'b0;
-          ended[c]       <= full_here;
-          region_sent[c] <= 1'b0;
-          end_sent[c]    <= 1'b0;
-          status[c]      <= full_here ? StatusOverrun : StatusOk;
-          turn[c]        <= !turn[c];
-          latched[c]     <= settings.cfg.window;
-          class_of[c]    <= lookup.info_class;
-          window_sf[c]   <= beat_sf;
-          next_symbol[c] <= beat_symbol + 1'b1;
-          base[c]        <= stored[c];
-          held_base[c]   <= stored[c];
-        end
-
-        // Lookup answer: a miss or a burst without reservation drops the
-        // window and gives its half of the burst store back. The beats stored
-        // for it are taken back unless a held start has stored beats after
-        // them. A beat at offset 16 - W in the same cycle may be such a start.
-        // The early offset test stands for it, so that the late start decision
-        // stays off the stored count's select, and otherwise only leaves the
-        // dropped beats unused in the ring.
-        if (answer_here && answer_keep) begin
-          hit[c] <= 1'b1;
-        end
-        if (answer_here && answer_drop) begin
-          active[c] <= 1'b0;
-          turn[c]   <= !turn[c];
-          if (!held[c]) begin
-            storing[c] <= 1'b0;
-            if (!(beat_now && at_start)) begin
-              stored[c] <= base[c];
-            end
-          end
-        end
-
-        // Held start. One that takes the place of another gives the earlier
-        // one's beats back and stores its own from the same base.
-        if (beat_now && hold) begin
-          held[c]         <= 1'b1;
-          held_reached[c] <= 1'b0;
-          held_status[c]  <= full_here ? StatusOverrun : StatusOk;
-          held_window[c]  <= settings.cfg.window;
-          held_class[c]   <= lookup.info_class;
           storing[c]      <= !full_here;
+          reached[c]      <= 1'b0;
+          holds[c]        <= 1'b1;
+          searched[c]     <= 1'b0;
+          status[c]       <= full_here ? StatusOverrun : StatusOk;
+          latched[c]      <= settings.cfg.window;
+          class_of[c]     <= lookup.info_class;
           window_sf[c]    <= beat_sf;
           next_symbol[c]  <= beat_symbol + 1'b1;
-          if (held[c]) begin
-            stored[c] <= held_base[c] + CountW'(!full_here);
-          end else begin
-            held_base[c] <= stored[c];
+          base[c]         <= stored[c];
+          window_entry[c] <= free_entry;
+          if (!full_here) begin
+            stored[c] <= stored[c] + 1'b1;
           end
-        end
-
-        // Region and end sent
-        if (push_here) begin
-          region_sent[c] <= 1'b1;
-          busy[c]        <= 1'b1;
-        end else if (cut_region[c]) begin
-          busy[c] <= 1'b1;
-        end else if (done_here) begin
-          busy[c] <= 1'b0;
-        end
-        if (close_here) begin
-          end_sent[c] <= 1'b1;
-        end
-        if (active[c] && hit[c] && (region_sent[c] || push_here) && (end_sent[c] || close_here))
-        begin
-          active[c] <= 1'b0;
-        end
-
-        // Promotion of the held start, whose window can already have reached
-        // its UW region or ended
-        if (promote_here) begin
-          held[c]        <= 1'b0;
-          active[c]      <= 1'b1;
-          hit[c]         <= 1'b0;
-          reached[c]     <= held_reached[c];
-          ended[c]       <= !storing[c];
-          region_sent[c] <= 1'b0;
-          end_sent[c]    <= 1'b0;
-          status[c]      <= held_status[c];
-          turn[c]        <= !turn[c];
-          latched[c]     <= held_window[c];
-          class_of[c]    <= held_class[c];
-          base[c]        <= held_base[c];
         end
       end
     end
   end
 
-  // While a start is held the pipeline is shown its base, so that an end the
-  // last window has still to send is never behind a count shown before it. A
-  // start copies its base there too, for the cycle after a cut.
+  // ---------------------------------------------------------------------------
+  // Window lists, heads and UW regions
+  // ---------------------------------------------------------------------------
+  oc_demod_window_list #(
+      .Windows(Windows)
+  ) u_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .storing     (storing),
+      .reached     (reached),
+      .holds       (holds),
+      .status      (status),
+      .latched     (latched),
+      .class_of    (class_of),
+      .base        (base),
+      .stored      (stored),
+      .window_entry(window_entry),
+      .beat_valid  (beat_valid),
+      .beat_here   (beat_here),
+      .start       (start),
+      .sweep_here  (sweep_here),
+      .free_valid  (free_valid),
+      .free_entry  (free_entry),
+      .answer_valid(answer_valid),
+      .answer_here (answer_here),
+      .answer_entry(answer_entry),
+      .answer_keep (answer_keep),
+      .answer_burst(answer_burst),
+      .search_open (search_open),
+      .region      (region),
+      .busy        (busy),
+      .region_base (region_base),
+      .pop_free    (pop_free),
+      .pop_carrier (pop_carrier),
+      .pop_entry   (pop_entry),
+      .end_valid   (window.end_valid),
+      .end_carrier (window.end_carrier),
+      .end_count   (window.end_count),
+      .end_status  (window.end_status),
+      .shown       (shown)
+  );
+
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      shown[c] = hidden[c] ? held_base[c] : stored[c];
       window.stored[c] = shown[c];
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Burst store
-  // ---------------------------------------------------------------------------
-  // The burst of a window stays here from its answer to its region. A
-  // carrier's windows take turns in two halves, because a window can be
-  // answered while the last window's region is queued.
-  logic pop;
-  logic [ClassW-1:0] pop_class;
-  logic [CarrierW-1:0] pop_carrier;
-  logic answer_turn;
-  burst_t stored_burst[2];
-
-  assign answer_turn = turn[answer_carrier];
-
-  for (genvar half = 0; half < 2; half++) begin : g_bursts
-    oc_ram_1r1w #(
-        .Depth(Carriers),
-        .Width($bits(burst_t))
-    ) u_bursts (
-        .clk  (clk),
-        .re   (pop),
-        .raddr(pop_carrier),
-        .rdata(stored_burst[half]),
-        .we   (answer_keep && (answer_turn == 1'(half))),
-        .waddr(answer_carrier),
-        .wdata(answer_burst)
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Region queue
-  // ---------------------------------------------------------------------------
-  logic [ClassW-1:0] push_class;
-
-  always_comb begin
-    push_class = cut_push ? cut_class : '0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (push_first[c] && !cut_push) begin
-        push_class = push_class | class_of[c];
-      end
-    end
-  end
-
-  oc_demod_region_queue u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push        (push),
-      .push_carrier(push_carrier),
-      .push_class  (push_class),
-      .pop         (pop),
-      .pop_carrier (pop_carrier),
-      .pop_class   (pop_class),
-      .out_valid   (region.valid),
-      .out_ready   (region.ready)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Region entries
-  // ---------------------------------------------------------------------------
-  // A region's fields are kept from its push, since the carrier's next window
-  // can start while the region is queued. Each carrier writes its own entry
-  // from its own state, so that the push needs no address decode.
-  region_entry_t region_entry;
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < Carriers; c++) begin
-      if (cut_region[c]) begin
-        entry[c].base   <= cut_base;
-        entry[c].window <= cut_window;
-        entry[c].skip   <= 1'b1;
-        entry[c].status <= StatusGap;
-        entry[c].turn   <= cut_turn;
-      end else if (push_first[c] && !cut_push) begin
-        entry[c].base   <= base[c];
-        entry[c].window <= latched[c];
-        entry[c].skip   <= !reached[c];
-        entry[c].status <= status[c];
-        entry[c].turn   <= turn[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop) begin
-      region_entry <= entry[pop_carrier];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Region output
-  // ---------------------------------------------------------------------------
-  burst_t region_burst;
-
-  always_ff @(posedge clk) begin
-    if (pop) begin
-      region.carrier <= pop_carrier;
-    end
-  end
-
-  assign region.base   = region_entry.base;
-  assign region.window = region_entry.window;
-  assign region.skip   = region_entry.skip;
-
-  // A skipped burst is settled by its window's end (GAP or OVERRUN), and the
-  // pipeline writes its header and trailer with the status of its entry
-  always_comb begin
-    region_burst = stored_burst[region_entry.turn];
-    if (region_entry.skip) begin
-      region_burst.status = region_entry.status;
-    end
-  end
-
-  assign region.burst = region_burst;
 
   // ---------------------------------------------------------------------------
   // Events

@@ -42,6 +42,8 @@ rtl/demod/oc_demod_plan_list.sv
 rtl/demod/oc_demod_plan_close.sv
 rtl/demod/oc_demod_plan.sv
 rtl/demod/oc_demod_region_queue.sv
+rtl/demod/oc_demod_window_pool.sv
+rtl/demod/oc_demod_window_list.sv
 rtl/demod/oc_demod_ingest.sv
 rtl/demod/oc_demod_ring.sv
 rtl/demod/oc_demod_uw_corr.sv

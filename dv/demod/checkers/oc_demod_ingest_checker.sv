@@ -1,66 +1,77 @@
 // =============================================================================
-// oc_demod_ingest_checker.sv : window state and region queue assertions
+// oc_demod_ingest_checker.sv : window, list and region queue assertions
 // =============================================================================
 
 module oc_demod_ingest_checker
   import oc_demod_pkg::*;
 #(
-    parameter int unsigned LookupW = $clog2(Carriers) + 1,
-    // Region entry of the ingest: base, window, skip, status and turn
-    parameter int unsigned EntryW  = CountW + WindowW + 1 + StatusW + 1
+    parameter  int unsigned LookupW = $clog2(Carriers) + 1,
+    parameter  int unsigned Windows = 256,
+    localparam int unsigned EntryW  = $clog2(Windows)
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic s_sample_tready,
 
-    // Window state
-    input logic [Carriers-1:0] active,
-    input logic [Carriers-1:0] hit,
+    // Open windows and rings
     input logic [Carriers-1:0] storing,
-    input logic [Carriers-1:0] ended,
-    input logic [Carriers-1:0] region_sent,
-    input logic [Carriers-1:0] end_sent,
+    input logic [Carriers-1:0] holds,
+    input logic [  CountW-1:0] stored      [Carriers],
+    input logic [  EntryW-1:0] window_entry[Carriers],
     input logic [Carriers-1:0] busy,
-    input logic [Carriers-1:0] held,
-    input logic [Carriers-1:0] turn,
-    input logic [  CountW-1:0] stored     [Carriers],
-    input logic [EntryW-1:0]   region_entry[Carriers],
-    input logic [  CountW-1:0] tail       [Carriers],
-    input logic [  CountW-1:0] shown      [Carriers],
+    input logic [  CountW-1:0] region_base [Carriers],
+    input logic [  CountW-1:0] tail        [Carriers],
+    input logic [  CountW-1:0] shown       [Carriers],
 
     // Beat decision
-    input logic                beat_carrier_valid,
+    input logic                beat_valid,
     input logic [CarrierW-1:0] beat_carrier,
+    input logic [  SfTagW-1:0] beat_sf,
+    input logic [   SlotW-1:0] beat_slot,
+    input logic                opening,
     input logic                start,
-    input logic                hold,
-    input logic                promote,
-    input logic [CarrierW-1:0] promote_carrier,
     input logic                store,
-    input logic                answer_keep,
-    input logic [CarrierW-1:0] answer_carrier,
+    input logic [Carriers-1:0] give_back,
 
-    // Lookups
+    // Pool
+    input logic               free_valid,
+    input logic [ EntryW-1:0] free_entry,
+    input logic [Windows-1:0] free,
+
+    // Lookups and answers
     input logic [ LookupW-1:0] lookup_head,
     input logic [ LookupW-1:0] lookup_issue,
     input logic [ LookupW-1:0] lookup_tail,
     input logic                request_take,
     input logic [CarrierW-1:0] request_carrier,
     input logic                rsp_valid,
+    input logic                answer_valid,
+    input logic                answer_keep,
+    input logic [CarrierW-1:0] answer_carrier,
+    input logic [  EntryW-1:0] answer_entry,
+
+    // Lists and heads
+    input logic [Carriers-1:0] listed,
+    input logic [  EntryW-1:0] first       [Carriers],
+    input logic [Carriers-1:0] loaded,
+    input logic [Carriers-1:0] now_ended,
+    input logic [  CountW-1:0] now_end     [Carriers],
+    input logic [Carriers-1:0] close,
 
     // Region queue
     input logic                push,
     input logic [CarrierW-1:0] push_carrier,
-    input logic [Carriers-1:0] entry_cut,
     input logic [  ClassW-1:0] push_class,
     input logic                pop,
     input logic [CarrierW-1:0] pop_carrier,
+    input logic [  ClassW-1:0] pop_class,
     input logic                region_valid,
     input logic                region_ready,
     input logic [CarrierW-1:0] region_carrier,
     input logic                region_skip,
     input logic [ StatusW-1:0] region_status,
-    input logic [  ClassW-1:0] pop_class,
+    input logic [Carriers-1:0] waiting,
     input logic                done,
     input logic [CarrierW-1:0] done_carrier,
 
@@ -72,16 +83,6 @@ module oc_demod_ingest_checker
 
   localparam logic [CountW-1:0] RingFull = CountW'(RingDepth);
 
-  logic [  CountW-1:0] region_base[Carriers];
-  logic [Carriers-1:0] region_turn;
-
-  always_comb begin
-    for (int c = 0; c < Carriers; c++) begin
-      region_base[c] = region_entry[c][EntryW-1-:CountW];
-      region_turn[c] = region_entry[c][0];
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Sample port
   // ---------------------------------------------------------------------------
@@ -90,27 +91,9 @@ module oc_demod_ingest_checker
   else $error("%m: sample ready is low out of reset or high in reset");
 
   // ---------------------------------------------------------------------------
-  // Window state and ring occupancy
+  // Ring occupancy and the stored count
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < Carriers; c++) begin : g_carrier
-    a_storing_active :
-    assert property (@(posedge clk) disable iff (!rst_n) storing[c] |-> active[c] || held[c])
-    else $error("%m: carrier %0d stores beats without a window", c);
-
-    a_ended_not_storing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ended[c] && active[c] && !held[c] |-> !storing[c])
-    else $error("%m: carrier %0d stores beats after its window ended", c);
-
-    a_sent_after_hit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        active[c] && (region_sent[c] || end_sent[c]) |-> hit[c])
-    else $error("%m: carrier %0d sent its region or end before its burst was known", c);
-
-    a_end_after_ended :
-    assert property (@(posedge clk) disable iff (!rst_n) active[c] && end_sent[c] |-> ended[c])
-    else $error("%m: carrier %0d sent its end before the window ended", c);
-
     a_occupancy_tail :
     assert property (@(posedge clk) disable iff (!rst_n) CountW'(stored[c] - tail[c]) <= RingFull)
     else
@@ -133,130 +116,197 @@ module oc_demod_ingest_checker
               CountW'(stored[c] - region_base[c])
           )
       );
+
+    // A dropped window gives its beats back only when no start of its
+    // carrier writes the count in the same cycle
+    a_count_writers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        give_back[c] |-> !(beat_valid && start && (beat_carrier == CarrierW'(c))))
+    else $error("%m: carrier %0d stored count set back in the cycle of a window start", c);
+
+    // The pipeline sees no beat past the end of a head that has not sent it
+    a_shown_unsent_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        loaded[c] && now_ended[c] |-> shown[c] == now_end[c])
+    else
+      $error(
+          "%m: carrier %0d shows %0d beats stored with its head's end at %0d",
+          c,
+          $sampled(
+              shown[c]
+          ),
+          $sampled(
+              now_end[c]
+          )
+      );
   end
 
   a_store_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store |-> beat_carrier_valid && (start || hold || storing[beat_carrier]))
+      store |-> beat_valid && (start || storing[beat_carrier]))
   else $error("%m: beat stored outside a window");
+
+  // ---------------------------------------------------------------------------
+  // Window pool
+  // ---------------------------------------------------------------------------
+  // The pool is sized for every entry that lookups, lists and regions can
+  // hold at once, so a window start never finds it empty.
+  a_pool_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) opening |-> free_valid)
+  else $error("%m: window start of carrier %0d finds the pool empty", $sampled(beat_carrier));
+
+  a_pool_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free[free_entry])
+  else $error("%m: pool offers entry %0d, which is in use", $sampled(free_entry));
+
+  a_answer_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> !free[answer_entry])
+  else $error("%m: lookup answer for free entry %0d", $sampled(answer_entry));
+
+  for (genvar c = 0; c < Carriers; c++) begin : g_holds
+    a_holds_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n) holds[c] |-> !free[window_entry[c]])
+    else $error("%m: open window of carrier %0d holds a free entry", c);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lists in slot order
+  // ---------------------------------------------------------------------------
+  // A model of each carrier's list, from the appends and the heads leaving,
+  // with the superframe and slot of every entry from its window start.
+  logic        [ EntryW-1:0] model         [Carriers] [$];
+  logic        [ SfTagW-1:0] entry_sf      [Windows];
+  logic        [  SlotW-1:0] entry_slot    [Windows];
+  logic        [ SfTagW-1:0] appended_sf   [Carriers];
+  logic        [  SlotW-1:0] appended_slot [Carriers];
+  logic        [Carriers-1:0] appended;
+  logic                      append_late;
+  logic        [ SfTagW-1:0] append_ahead;
+
+  assign append_ahead = entry_sf[answer_entry] - appended_sf[answer_carrier];
+  assign append_late = !appended[answer_carrier] || (append_ahead != '0 && !append_ahead[SfTagW-1]) ||
+      (append_ahead == '0 && entry_slot[answer_entry] > appended_slot[answer_carrier]);
+
+  logic [Carriers-1:0] list_fault;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model[c]) model[c].delete();
+      appended <= '0;
+    end else begin
+      if (beat_valid && start) begin
+        entry_sf[free_entry]   <= beat_sf;
+        entry_slot[free_entry] <= beat_slot;
+      end
+      for (int c = 0; c < Carriers; c++) begin
+        if (close[c] && model[c].size() != 0) begin
+          void'(model[c].pop_front());
+        end
+      end
+      if (answer_keep) begin
+        model[answer_carrier].push_back(answer_entry);
+        appended[answer_carrier]      <= 1'b1;
+        appended_sf[answer_carrier]   <= entry_sf[answer_entry];
+        appended_slot[answer_carrier] <= entry_slot[answer_entry];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      if (model[c].size() == 0) begin
+        list_fault[c] = listed[c];
+      end else begin
+        list_fault[c] = !listed[c] || (first[c] != model[c][0]);
+      end
+    end
+  end
+
+  a_append_order :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_keep |-> append_late)
+  else $error("%m: carrier %0d appends a window of an earlier slot", $sampled(answer_carrier));
+
+  for (genvar c = 0; c < Carriers; c++) begin : g_list
+    a_list_first :
+    assert property (@(posedge clk) disable iff (!rst_n) !list_fault[c])
+    else $error("%m: carrier %0d list head out of order", c);
+  end
 
   // ---------------------------------------------------------------------------
   // One region and one end per kept window
   // ---------------------------------------------------------------------------
-  logic [Carriers-1:0] kept;
-  logic [Carriers-1:0] pushed;
-  logic [Carriers-1:0] closed;
-  logic                opened;
-  logic [CarrierW-1:0] opened_carrier;
-  logic                cut;
-  logic                cut_pushed;
-  logic                cut_q;
-  logic [CarrierW-1:0] cut_carrier_q;
-  logic                own_push;
-  logic                own_end;
-
-  // A window opens at a start or at the promotion of a held start. A start
-  // on a carrier whose kept window has not sent its region and end cuts that
-  // window, which sends them in the next cycle. The end of a window closed in
-  // the cycle before leaves as the next window opens, so it counts as sent
-  // for the old window.
-  logic                end_now;
-
-  assign opened = start || promote;
-  assign opened_carrier = start ? beat_carrier : promote_carrier;
-  assign end_now = own_end && (end_carrier == opened_carrier);
-  assign cut = start && kept[beat_carrier] &&
-      !(pushed[beat_carrier] && (closed[beat_carrier] || end_now));
-  assign cut_pushed = pushed[beat_carrier];
-  assign own_push = push && !(cut_q && (push_carrier == cut_carrier_q));
-  assign own_end = end_valid && !(cut_q && (end_carrier == cut_carrier_q));
+  // Per carrier, the windows kept, regions queued, ends sent and estimates
+  // taken. A head queues its region only after the head before it sent its
+  // end, and sends its own end only after its region.
+  int unsigned kept_count  [Carriers];
+  int unsigned pushed_count[Carriers];
+  int unsigned closed_count[Carriers];
+  int unsigned taken_count [Carriers];
+  int unsigned sent_count  [Carriers];
+  logic [Carriers-1:0] waiting_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kept   <= '0;
-      pushed <= '0;
-      closed <= '0;
-      cut_q  <= 1'b0;
+      waiting_q <= '0;
+      for (int c = 0; c < Carriers; c++) begin
+        kept_count[c]   <= 0;
+        pushed_count[c] <= 0;
+        closed_count[c] <= 0;
+        taken_count[c]  <= 0;
+        sent_count[c]   <= 0;
+      end
     end else begin
-      cut_q <= cut;
-      if (opened) begin
-        kept[opened_carrier]   <= 1'b0;
-        pushed[opened_carrier] <= 1'b0;
-        closed[opened_carrier] <= 1'b0;
-      end
-      if (answer_keep) begin
-        kept[answer_carrier] <= 1'b1;
-      end
-      if (own_push) begin
-        pushed[push_carrier] <= 1'b1;
-      end
-      if (own_end && !(opened && end_now)) begin
-        closed[end_carrier] <= 1'b1;
+      waiting_q <= waiting;
+      for (int c = 0; c < Carriers; c++) begin
+        if (answer_keep && (answer_carrier == CarrierW'(c))) begin
+          kept_count[c] <= kept_count[c] + 1;
+        end
+        if (push && (push_carrier == CarrierW'(c))) begin
+          pushed_count[c] <= pushed_count[c] + 1;
+        end
+        if (close[c]) begin
+          closed_count[c] <= closed_count[c] + 1;
+        end
+        if (waiting_q[c] && !waiting[c]) begin
+          taken_count[c] <= taken_count[c] + 1;
+        end
+        if (end_valid && (end_carrier == CarrierW'(c))) begin
+          sent_count[c] <= sent_count[c] + 1;
+        end
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (cut) begin
-      cut_carrier_q <= beat_carrier;
-    end
-  end
-
-  a_push_once :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !pushed[push_carrier])
-  else $error("%m: second region of one window, carrier %0d", $sampled(push_carrier));
-
-  a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !closed[end_carrier])
-  else $error("%m: second end of one window, carrier %0d", $sampled(end_carrier));
 
   a_push_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) own_push |-> kept[push_carrier])
-  else $error("%m: region of a window without a burst, carrier %0d", $sampled(push_carrier));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> pushed_count[push_carrier] == closed_count[push_carrier] &&
+               pushed_count[push_carrier] < kept_count[push_carrier])
+  else $error("%m: carrier %0d queues a region without a kept window", $sampled(push_carrier));
 
-  a_end_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) own_end |-> kept[end_carrier])
-  else $error("%m: end of a window without a burst, carrier %0d", $sampled(end_carrier));
+  for (genvar c = 0; c < Carriers; c++) begin : g_close
+    a_end_after_region :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        close[c] |-> pushed_count[c] == closed_count[c] + 1)
+    else $error("%m: carrier %0d sends an end before its region", c);
+  end
+
+  // The k-th end needs the k-th region, which is queued only after the
+  // estimate of the window before it was taken, so with the trailers in
+  // order at most two ends wait in the pipeline
+  a_end_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> sent_count[end_carrier] <= taken_count[end_carrier])
+  else $error("%m: carrier %0d sends a third end before the pipeline takes the first",
+              $sampled(end_carrier));
 
   a_push_idle :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !busy[push_carrier])
   else $error("%m: carrier %0d queues a region while another is out", $sampled(push_carrier));
 
-  a_start_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !held[beat_carrier])
-  else $error("%m: carrier %0d starts a window past its held start", $sampled(beat_carrier));
-
-  a_promote_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      promote |-> held[promote_carrier] && !active[promote_carrier] && !start)
-  else $error("%m: held start of carrier %0d promoted too early", $sampled(promote_carrier));
-
-  a_cut_open :
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> storing[beat_carrier])
+  a_push_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !waiting[push_carrier])
   else
-    $error(
-        "%m: carrier %0d starts a window before the last one sent its region and end",
-        $sampled(
-            beat_carrier
-        )
-    );
-
-  a_cut_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cut |=> end_valid && (end_carrier == cut_carrier_q))
-  else $error("%m: window of carrier %0d cut without its end", $sampled(cut_carrier_q));
-
-  a_cut_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cut && !cut_pushed |=> push && (push_carrier == cut_carrier_q))
-  else $error("%m: window of carrier %0d cut without its region", $sampled(cut_carrier_q));
-
-  // A skipped region of a cut writes the region entry of the pushed carrier only
-  a_cut_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      entry_cut != '0 |-> push && (entry_cut == (Carriers'(1) << push_carrier)))
-  else
-    $error("%m: cut region entry written beside the push of carrier %0d", $sampled(push_carrier));
+    $error("%m: carrier %0d queues a region while its estimate waits", $sampled(push_carrier));
 
   // The pipeline must see no beat past a window's end before the end itself
   a_end_before_beats :
@@ -297,10 +347,8 @@ module oc_demod_ingest_checker
   localparam int unsigned IntakeStages = 2;
   localparam int unsigned LookupLimit = 200;
 
-  // A held start's lookup counts from its own first beat, not its promotion.
   longint unsigned cycle;
   longint unsigned start_cycle[Carriers];
-  longint unsigned held_cycle [Carriers];
   longint unsigned lookup_age;
 
   always_ff @(posedge clk) begin
@@ -310,11 +358,6 @@ module oc_demod_ingest_checker
       cycle <= cycle + 1;
       if (start) begin
         start_cycle[lookup_tail[CarrierW-1:0]] <= cycle;
-      end else if (promote) begin
-        start_cycle[lookup_tail[CarrierW-1:0]] <= held_cycle[promote_carrier];
-      end
-      if (hold) begin
-        held_cycle[beat_carrier] <= cycle;
       end
     end
   end
@@ -378,15 +421,6 @@ module oc_demod_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !queued[push_carrier])
   else $error("%m: carrier %0d queued twice", $sampled(push_carrier));
 
-  // A queued region reads its burst at its pop, so no answer may write that half
-  a_answer_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      answer_keep |-> !(queued[answer_carrier] &&
-                        (region_turn[answer_carrier] == turn[answer_carrier])))
-  else
-    $error("%m: carrier %0d burst written over the burst of its queued region",
-           $sampled(answer_carrier));
-
   a_pop_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> queued[pop_carrier] && (queued_class[pop_carrier] == pop_class))
@@ -432,24 +466,24 @@ module oc_demod_ingest_checker
   // pushed twice while it waited.
   localparam int unsigned WaitBound = 2 * Carriers - 1;
 
-  logic        [Carriers-1:0] waiting;
+  logic        [Carriers-1:0] region_waits;
   logic        [Carriers-1:0] excused;
   logic        [Carriers-1:0] pushed_since[Carriers];
   int unsigned                ready_count [Carriers];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      waiting <= '0;
+      region_waits <= '0;
     end else begin
       for (int c = 0; c < Carriers; c++) begin
         if (push && (push_carrier == CarrierW'(c))) begin
-          waiting[c]      <= 1'b1;
+          region_waits[c] <= 1'b1;
           excused[c]      <= 1'b0;
           pushed_since[c] <= '0;
           ready_count[c]  <= 0;
-        end else if (waiting[c]) begin
+        end else if (region_waits[c]) begin
           if (region_valid && region_ready && (region_carrier == CarrierW'(c))) begin
-            waiting[c] <= 1'b0;
+            region_waits[c] <= 1'b0;
           end
           if (region_ready) begin
             ready_count[c] <= ready_count[c] + 1;
@@ -468,7 +502,7 @@ module oc_demod_ingest_checker
   for (genvar c = 0; c < Carriers; c++) begin : g_wait
     a_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        waiting[c] && !excused[c] |-> ready_count[c] < WaitBound)
+        region_waits[c] && !excused[c] |-> ready_count[c] < WaitBound)
     else
       $error(
           "%m: region of carrier %0d not taken in %0d engine-ready cycles",

@@ -194,7 +194,6 @@ module oc_demod_window_list
   logic                beat_holds;
   logic                beat_head;
   logic [  EntryW-1:0] beat_entry;
-  logic [Carriers-1:0] beat_last;
 
   always_comb begin
     beat_fields = '0;
@@ -219,10 +218,8 @@ module oc_demod_window_list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       field_write <= 1'b0;
-      beat_last   <= '0;
     end else begin
       field_write <= beat_valid && start && beat_holds && !beat_head;
-      beat_last   <= beat_valid ? beat_here : '0;
     end
   end
 
@@ -237,46 +234,59 @@ module oc_demod_window_list
   // Refill server
   // ---------------------------------------------------------------------------
   // A first window that is not loaded becomes head, one carrier per cycle
-  // and lowest first. The open window is taken from its own flops at once,
-  // and any other from the pool a cycle later. A carrier waits while it has
-  // a beat, a beat in the cycle before (whose pool write is still on its
-  // way), the sweep or an answer, so that neither its window nor its list
-  // changes under the read.
+  // and lowest first. The pick is registered. In the next cycle the open
+  // window is taken from its own flops, or any other window is read from
+  // the pool and taken a cycle later, after the pool write of any start
+  // before the pick. A carrier is not picked while it has a beat, the sweep
+  // or an answer, and a pool read is put off by an answer that could write
+  // the link being read.
   logic [Carriers-1:0] own;
   logic [Carriers-1:0] refill_due;
   logic [Carriers-1:0] refill_first;
+  logic                refill_first_own;
+  logic [  EntryW-1:0] refill_first_entry;
+  logic [Carriers-1:0] refill_pick;
+  logic                refill_own;
+  logic [  EntryW-1:0] refill_entry;
+  logic [Carriers-1:0] refill_read;
   logic [Carriers-1:0] refill_load;
-  logic                refill_open;
 
   always_comb begin
+    refill_first_own   = 1'b0;
+    refill_first_entry = '0;
     for (int c = 0; c < Carriers; c++) begin
       own[c] = holds[c] && (window_entry[c] == first[c]);
-      refill_due[c] = listed[c] && !loaded[c] && !refill_load[c] &&
-          !(beat_valid && beat_here[c]) && !beat_last[c] && !sweep_here[c] &&
+      refill_due[c] = listed[c] && !loaded[c] && !refill_pick[c] && !refill_load[c] &&
+          !(beat_valid && beat_here[c]) && !sweep_here[c] &&
           !(answer_valid && answer_here[c]);
     end
-  end
-
-  assign refill_first = lowest(refill_due);
-  assign refill_open  = (refill_first & own) != '0;
-  assign field_read   = (refill_first != '0) && !refill_open;
-
-  always_comb begin
-    field_raddr = '0;
+    refill_first = lowest(refill_due);
     for (int c = 0; c < Carriers; c++) begin
       if (refill_first[c]) begin
-        field_raddr = field_raddr | first[c];
+        refill_first_own   = refill_first_own | own[c];
+        refill_first_entry = refill_first_entry | first[c];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      refill_pick <= '0;
       refill_load <= '0;
     end else begin
-      refill_load <= field_read ? refill_first : '0;
+      refill_pick <= refill_first;
+      refill_load <= refill_read;
     end
   end
+
+  always_ff @(posedge clk) begin
+    refill_own   <= refill_first_own;
+    refill_entry <= refill_first_entry;
+  end
+
+  assign refill_read = refill_own ? '0 : refill_pick & ~(answer_valid ? answer_here : '0);
+  assign field_read  = refill_read != '0;
+  assign field_raddr = refill_entry;
 
   // ---------------------------------------------------------------------------
   // Appends
@@ -284,6 +294,9 @@ module oc_demod_window_list
   // A kept window is linked behind the last one of its list. The link of a
   // loaded head lives in its flops, because its entry is freed when its
   // region leaves the queue and can belong to another window by then.
+  // Every answer writes the link, kept or not, so that the write does not
+  // wait for the output's reservation. A link is read only once a window
+  // has been kept behind it, and that append writes it last.
   logic [Carriers-1:0] append_here;
 
   always_comb begin
@@ -291,8 +304,8 @@ module oc_demod_window_list
     link_waddr = '0;
     for (int c = 0; c < Carriers; c++) begin
       append_here[c] = answer_keep && answer_here[c];
-      if (append_here[c]) begin
-        link_write = listed[c] && !(single[c] && loaded[c]);
+      if (answer_here[c]) begin
+        link_write = answer_valid && listed[c] && !(single[c] && loaded[c]);
         link_waddr = last[c];
       end
     end
@@ -304,24 +317,45 @@ module oc_demod_window_list
   // The head queues its region, or a skipped one when its window ended
   // before the region's last beat, while its carrier has no region in the
   // queue or the UW engine and no estimate left for the pipeline to take.
+  // The head's state and region entry are updated at the pick, and the
+  // queue takes the region a cycle later, so that the pick ends in a
+  // register.
   logic [Carriers-1:0] push_due;
   logic [Carriers-1:0] push_first;
+  logic                serve;
+  logic [CarrierW-1:0] serve_carrier;
+  logic [  ClassW-1:0] serve_class;
   logic                push;
   logic [CarrierW-1:0] push_carrier;
   logic [  ClassW-1:0] push_class;
 
-  assign push_due     = loaded & ~region_sent & (now_reached | now_ended) & ~busy & ~region.waiting;
-  assign push_first   = lowest(push_due);
-  assign push         = push_due != '0;
-  assign push_carrier = index_of(push_first);
-  assign search_open  = push_first & head_open;
+  assign push_due      = loaded & ~region_sent & (now_reached | now_ended) & ~busy & ~region.waiting;
+  assign push_first    = lowest(push_due);
+  assign serve         = push_due != '0;
+  assign serve_carrier = index_of(push_first);
+  assign search_open   = push_first & head_open;
 
   always_comb begin
-    push_class = '0;
+    serve_class = '0;
     for (int c = 0; c < Carriers; c++) begin
       if (push_first[c]) begin
-        push_class = push_class | head_class[c];
+        serve_class = serve_class | head_class[c];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push <= 1'b0;
+    end else begin
+      push <= serve;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (serve) begin
+      push_carrier <= serve_carrier;
+      push_class   <= serve_class;
     end
   end
 
@@ -398,7 +432,7 @@ module oc_demod_window_list
         done_here = region.done && (region.done_carrier == CarrierW'(c));
 
         // Head loaded from the open window or from the pool
-        if (refill_first[c] && own[c]) begin
+        if (refill_pick[c] && refill_own) begin
           loaded[c]      <= 1'b1;
           head_open[c]   <= 1'b1;
           region_sent[c] <= 1'b0;
@@ -421,8 +455,10 @@ module oc_demod_window_list
 
         // A start ends the head that is the open window, with the cut's
         // count and status, so that the count shown stops at its end from
-        // the next cycle on
-        if (beat_valid && beat_here[c] && start && head_open[c]) begin
+        // the next cycle on. The same holds for an open window that becomes
+        // head in the cycle of the start.
+        if (beat_valid && beat_here[c] && start && (head_open[c] || (refill_pick[c] && refill_own)))
+        begin
           head_open[c]    <= 1'b0;
           head_reached[c] <= reached[c];
           head_status[c]  <= storing[c] ? StatusGap : status[c];

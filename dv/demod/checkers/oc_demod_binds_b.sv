@@ -69,6 +69,8 @@ bind oc_demod_ingest oc_demod_ingest_checker u_ingest_checker (
     .now_ended      (u_list.now_ended),
     .now_end        (u_list.now_end),
     .close          (u_list.close_first),
+    .serve          (u_list.serve),
+    .serve_carrier  (u_list.serve_carrier),
     .push           (u_list.push),
     .push_carrier   (u_list.push_carrier),
     .push_class     (u_list.push_class),

@@ -59,7 +59,9 @@ module oc_demod_ingest_checker
     input logic [  CountW-1:0] now_end     [Carriers],
     input logic [Carriers-1:0] close,
 
-    // Region queue
+    // Region server and queue
+    input logic                serve,
+    input logic [CarrierW-1:0] serve_carrier,
     input logic                push,
     input logic [CarrierW-1:0] push_carrier,
     input logic [  ClassW-1:0] push_class,
@@ -261,7 +263,7 @@ module oc_demod_ingest_checker
         if (answer_keep && (answer_carrier == CarrierW'(c))) begin
           kept_count[c] <= kept_count[c] + 1;
         end
-        if (push && (push_carrier == CarrierW'(c))) begin
+        if (serve && (serve_carrier == CarrierW'(c))) begin
           pushed_count[c] <= pushed_count[c] + 1;
         end
         if (close[c]) begin
@@ -279,9 +281,9 @@ module oc_demod_ingest_checker
 
   a_push_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push |-> pushed_count[push_carrier] == closed_count[push_carrier] &&
-               pushed_count[push_carrier] < kept_count[push_carrier])
-  else $error("%m: carrier %0d queues a region without a kept window", $sampled(push_carrier));
+      serve |-> pushed_count[serve_carrier] == closed_count[serve_carrier] &&
+                pushed_count[serve_carrier] < kept_count[serve_carrier])
+  else $error("%m: carrier %0d queues a region without a kept window", $sampled(serve_carrier));
 
   for (genvar c = 0; c < Carriers; c++) begin : g_close
     a_end_after_region :
@@ -300,13 +302,13 @@ module oc_demod_ingest_checker
               $sampled(end_carrier));
 
   a_push_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !busy[push_carrier])
-  else $error("%m: carrier %0d queues a region while another is out", $sampled(push_carrier));
+  assert property (@(posedge clk) disable iff (!rst_n) serve |-> !busy[serve_carrier])
+  else $error("%m: carrier %0d queues a region while another is out", $sampled(serve_carrier));
 
   a_push_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !waiting[push_carrier])
+  assert property (@(posedge clk) disable iff (!rst_n) serve |-> !waiting[serve_carrier])
   else
-    $error("%m: carrier %0d queues a region while its estimate waits", $sampled(push_carrier));
+    $error("%m: carrier %0d queues a region while its estimate waits", $sampled(serve_carrier));
 
   // The pipeline must see no beat past a window's end before the end itself
   a_end_before_beats :

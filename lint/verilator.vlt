@@ -46,9 +46,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'skid_in
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'stage_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_out.sv" -match "*'report_count'*"
 
-// The region queue's served class is for the ingest checker's order check.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_ingest.sv" -match "*'pop_class'*"
-
 // Of the packing functions' own variables too, each beat holds a part.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/demod/oc_demod_pkg.sv" -match "*function variable*"
 

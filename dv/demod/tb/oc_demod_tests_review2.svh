@@ -81,19 +81,18 @@ class oc_demod_test_timing_edge extends oc_demod_target_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// Window starts held behind an unsettled window
+// Window starts behind an unsettled window
 // -----------------------------------------------------------------------------
 // The beat after slot 0's first one carries the index of slot 1's window
-// start a cycle later, before slot 0's lookup has answered, so slot 1's start
-// is held until slot 0 has sent its skipped region and end. With +CHAIN=1,
+// start a cycle later, before slot 0's lookup has answered. With +CHAIN=1,
 // slot 0 runs past its UW region instead, and a skip to slot 1's start cuts
 // it while its region is searched. Three beats on, a skip to slot 2's start
-// finds slot 1 unable to queue its skipped region before slot 0's region is
-// decided, so slot 2's start is held for that time. With +GAP=1, the beat
-// after the held start skips two indices of slot 1, which ends the held
-// window with GAP before its promotion. With +REPLACE=1, the beat after the
-// held start opens slot 2 at once, which drops the held start of slot 1. The skipped indices pass one a cycle in every case, and the carrier
-// is alone, so that no other beat delays the first of them.
+// cuts slot 1 before slot 0's region is decided. With +GAP=1, the beat after
+// slot 1's start skips two indices of slot 1, which ends its window with
+// GAP. With +REPLACE=1, the beat after slot 1's start opens slot 2, so that
+// two windows wait behind slot 0. The skipped indices pass one a cycle in
+// every case, and the carrier is alone, so that no other beat delays the
+// first of them.
 class oc_demod_test_held_start extends oc_demod_test;
 
   localparam int unsigned Carrier = 1;

@@ -98,7 +98,7 @@ slot's lookup with the entry's number. A lookup takes at least five cycles,
 so the window's first beats are written to the ring at once. A window start
 never waits for earlier windows of its carrier. The lookup queue holds 64
 requests and the plan unit takes one every two cycles, which serves every
-load in which at most half of the beats start a window. A start that finds
+load of fewer than one start every two cycles over time. A start that finds
 the queue full is not made: its beats are not stored and its record leaves
 with GAP at the bank close.
 
@@ -137,8 +137,8 @@ Only the first window of each list, the head, deals with the units
 downstream. A refill server, one carrier per cycle and lowest first, loads a
 new head's fields (base, W, class, UW region reached, end count and status)
 and its link from the pool into per-carrier flops. It takes no carrier that
-has a beat or the superframe sweep in that cycle, so a window never becomes
-head in the cycle in which it ends. While the head is the carrier's newest
+has a beat, a lookup answer or the superframe sweep in that cycle, so a
+window never becomes head in the cycle in which it ends or its list grows. While the head is the carrier's newest
 window its fields are read from the open-window flops instead, so the head
 follows that window's beats, and the start that ends it copies them into the
 head flops. The head keeps its link in its flops, because its entry is freed
@@ -239,7 +239,8 @@ Estimates       uw       64 entries                      Written by the engine o
 Symbol state    track    64 entries                      1R1W with forwarding
 NCO state       track    64 entries in flops             Written by the pilot loop only
 Window state    ingest   64 open windows and list heads  Flops
-Window pool     ingest   256 entries                     Written at the next start, read by the refill
+Window pool     ingest   256 x 43 bits                   1R1W, written at the next start, read by the refill
+Window links    ingest   256 x 8 bits                    1R1W, written at the answer, read by the refill
 Burst store     ingest   256 x 65 bits                   1R1W, written at the answer, read at pop
 Region entries  ingest   64 entries in flops             Written at push, read at pop
 Output queue    out      512 x 71 bits                   1R1W

@@ -135,14 +135,13 @@ Band inside the edge Burst            Timing RMS   Es/N0 mean error Bit error ra
 In cut_busy the beat after the last UW-region beat of slot 0 carries the
 index of the window start of slot 1 while slot 0's region is searched, and
 cut_sweep moves that cut over offsets 8 to 20 and 84 to 96 on twelve
-carriers. held_start holds a start behind an unanswered lookup (seed 406) and
-behind a window that cannot yet queue its skipped region (seed 407), and ends
-a held window by a skip before its promotion (seed 409). The new window's
-burst is searched and demapped with status OK in each of them except the
-last, where the held window's burst leaves with GAP, and every burst matches
-the reference model bit for bit. A second start before the held one is
-promoted drops it, which section 7.5 of Oystercatcher-BTP lists as a known
-issue.
+carriers. held_start starts a window behind an unanswered lookup (seed 406)
+and behind a window that cannot yet queue its skipped region (seed 407),
+ends such a window by a skip (seed 409), and starts two windows in a row
+behind a searched region (seed 408). The last window's burst is searched and
+demapped with status OK in each of them except seed 409, where the skipped
+window's burst leaves with GAP, and every burst matches the reference model
+bit for bit.
 
 The loop of D17 was taken one pilot block at a time: with Kp = 2^-KP and
 g = 64 / 2^KI its error follows z^2 - (2 - Kp - g) z + (1 - Kp), which is
@@ -161,12 +160,71 @@ listed below.
 ==== ====================================================== ======== ====================================================== ==============================
 ID   Failing case                                           Severity Outcome                                                Covered by
 ==== ====================================================== ======== ====================================================== ==============================
-D20  A held start looks up its slot only at its promotion,  Medium   Open. Look up at the start beat and keep the answer    None yet (README known issue)
-     which an earlier region of the carrier can delay to             with the held start, or state in 5.3 that a held
-     about 2,800 cycles at W = 8, so a record taken after            start counts from its promotion, with the bound
+D20  A held start looks up its slot only at its promotion,  Medium   Fixed by the window pool (section 4): every start      start_late, storm_late
+     which an earlier region of the carrier can delay to             makes its lookup at its first beat
+     about 2,800 cycles at W = 8, so a record taken after
      200 cycles is found instead of being LATE (5.3)
-D21  A second start while a start is held drops the held    Medium   Open. Look up the dropped start's slot and send a hit  held_start seed 408 with
-     one, whose record leaves with GAP at the bank close,            at once as a GAP burst without a window, or state      +REPLACE=1 (known issue)
-     out of slot order and long after its last beat (5.3,            the case in 5.3 and 6.3
+D21  A second start while a start is held drops the held    Medium   Fixed by the window pool (section 4): every window     held_start seed 408,
+     one, whose record leaves with GAP at the bank close,            waits in its carrier's list in slot order              start_order, storm
+     out of slot order and long after its last beat (5.3,
      6.3)
 ==== ====================================================== ======== ====================================================== ==============================
+
+The held window start also let a carrier end a third window while the
+pipeline still waited for the UW estimate of its first, which overflowed the
+pipeline's queue of two window ends (start_ends). The window pool of section
+4 replaced it.
+
+4 Review of the Window Pool
+===========================
+
+The window pool replaced the held window start in section 3.2 of the design.
+Its plan was checked from the requirements, the design and the datasheet
+alone, before its RTL was written, and was fixed from the findings below.
+The cases that found no fault were the end-queue bound of two per carrier,
+slot order, the bound of 237 pool entries in use, the 200 cycles of
+datasheet 5.3 with a full lookup queue, deadlock, the throughput of the
+region, end and refill servers, an overrun at a window's first beat, the
+bank close and the n + 2 sweep during long lists, and reset.
+
+==== ====================================================== ======== ====================================================== ==============================
+ID   Failing case                                           Severity Outcome                                                Covered by
+==== ====================================================== ======== ====================================================== ==============================
+D22  A start wrote the old window's fields into its pool    High     Fixed. A window writes its entry only while it holds   pool_reuse
+     entry after the region's pop had freed it, so another           it, which a bit per carrier tracks, and the links sit
+     carrier's waiting window took foreign fields                    in an array of their own
+D23  A cut of a head that was still the open window left    High     Fixed. That start copies the window into the head      pool_head_cut, start_order
+     the head's end count in no flop, so the end was never           flops, so the count shown stops at its end from the
+     sent or the pipeline read the next window's first               next cycle on
+     beat as the old burst's
+D24  With nearly every beat a window start at full grid     Medium   Open. The plan unit takes one lookup every two cycles. README known issue
+     load (0.511 starts a cycle), the lookup queue fills             A start that finds the queue full is not made and its
+     after about 5,900 cycles, starts are refused and                record leaves with GAP at the bank close (Design 3.2)
+     lookups pass the 200 cycles of 5.3
+D25  An undetected UW reported after its window was cut     Medium   Fixed. The result ends the open window only while a    pool_late_miss
+     ended the carrier's newer open window                           flag marks it as the searched one. A cut in the same
+                                                                     cycle decides
+D26  An answer without a window burst did not end the       Medium   Fixed. A miss, a NO_EPOCH burst or a burst without     pool_no_record
+     window, so its beats filled the ring and the next               reservation ends the open window and frees its entry
+     burst overran
+D27  A miss answer and a start of the same carrier in one   Medium   Fixed. The start wins and the missed window's beats    pool_meet
+     cycle both wrote the stored count                               stay unused
+D28  Beats of a window answered as a miss after its         Low      Open. The tail moves only with the carrier's bursts,   README known issue
+     carrier's next start stay in the ring, so a carrier             so 128 such beats with no burst between them read as
+     without bursts can overrun after 128 of them                    a full ring. It needs lookups answered more than one
+                                                                     beat of the carrier late
+D29  The bank close can send a record whose lookup is still Medium   No fault. Such a record leaves once, with GAP at the   close_queue
+     queued in the ingest, and the lookup then finds it              close or as a window group
+     again (6.3)
+D30  A lookup of a slot whose list is not written that far  Medium   No fault. The record taken later leaves only as a      unwritten_slot
+     can find a record of the bank's earlier superframe              LATE burst, and no earlier record appears
+D31  Lookups first on the bank can hold s_list_tready low   Low      Open. Not checked against the RTL                      None
+     past the 320 / 2^class cycles per list of 6.2 while
+     many carriers start windows in the bank being written
+==== ====================================================== ======== ====================================================== ==============================
+
+The window-start storms (storm, storm_region, storm_late, storm_stall,
+storm_sweep and storm_reset) cut a window in each of 10 to 30 slots after a
+searched burst on twelve carriers, with output backpressure, late records,
+a move of two superframes and a reset among them, and check every group
+against the reference model.

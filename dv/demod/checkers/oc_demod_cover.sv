@@ -4,7 +4,10 @@
 
 module oc_demod_cover
   import oc_demod_pkg::*;
-(
+#(
+    parameter  int unsigned Windows = 256,
+    localparam int unsigned EntryW  = $clog2(Windows)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -33,15 +36,38 @@ module oc_demod_cover
     input logic [ WindowW-1:0] window,
 
     // Windows, rings and the region queue
+    input logic                beat_valid,
+    input logic [Carriers-1:0] beat_here,
     input logic                window_start,
     input logic [Carriers-1:0] window_active,
+    input logic [Carriers-1:0] window_searched,
+    input logic [  CountW-1:0] window_base          [Carriers],
     input logic                answer_keep,
+    input logic                answer_drop,
     input logic [CarrierW-1:0] answer_carrier,
+    input logic [Carriers-1:0] answer_own,
+    input logic [Carriers-1:0] give_back,
     input logic [Carriers-1:0] region_busy,
-    input logic [  CountW-1:0] region_base   [Carriers],
-    input logic [  CountW-1:0] ring_stored   [Carriers],
-    input logic [  CountW-1:0] ring_tail     [Carriers],
+    input logic [  CountW-1:0] region_base          [Carriers],
+    input logic [  CountW-1:0] ring_stored          [Carriers],
+    input logic [  CountW-1:0] ring_tail            [Carriers],
     input logic [         7:0] region_lists,
+    input logic                region_done,
+    input logic [CarrierW-1:0] region_done_carrier,
+    input logic                region_done_detected,
+    input logic [Carriers-1:0] region_waiting,
+
+    // Window lists and the pool
+    input logic [Carriers-1:0] list_loaded,
+    input logic [Carriers-1:0] list_single,
+    input logic [  EntryW-1:0] list_last    [Carriers],
+    input logic [  EntryW-1:0] head_next    [Carriers],
+    input logic [Carriers-1:0] head_open,
+    input logic [Carriers-1:0] head_sent,
+    input logic [Carriers-1:0] head_reached,
+    input logic [Carriers-1:0] head_ended,
+    input logic [Carriers-1:0] head_refill,
+    input logic [ Windows-1:0] pool_free,
 
     // Demapper input
     input logic                         symbol_valid,
@@ -107,8 +133,42 @@ module oc_demod_cover
     end
   end
 
-  // A burst kept while the pipeline has not read the last window's beats
-  assign tail_unread = answer_keep && (ring_tail[answer_carrier] != region_base[answer_carrier]);
+  // A burst kept, while still the open window, before the pipeline has read
+  // the beats of the window ahead of it
+  assign tail_unread = answer_keep && answer_own[answer_carrier] &&
+      (ring_tail[answer_carrier] != window_base[answer_carrier]);
+
+  // ---------------------------------------------------------------------------
+  // Window lists and the pool
+  // ---------------------------------------------------------------------------
+  // A loaded head that is not alone keeps the second window's entry in its
+  // flops, so the list holds three or more windows when that is not the last.
+  logic [Carriers-1:0] list_three;
+  logic [Carriers-1:0] push_held;
+  logic                head_cut;
+  logic                miss_unsearched;
+  logic                drop_behind;
+  logic                pool_32_used;
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      list_three[c] = list_loaded[c] && !list_single[c] && (head_next[c] != list_last[c]);
+    end
+  end
+
+  assign head_cut = beat_valid && window_start &&
+      ((beat_here & head_open & window_active) != '0);
+
+  assign miss_unsearched = region_done && !region_done_detected &&
+      window_active[region_done_carrier] && !window_searched[region_done_carrier];
+
+  assign drop_behind = answer_drop && (answer_own == '0);
+
+  // Due for a region push in every respect but the waiting estimate
+  assign push_held = list_loaded & ~head_sent & (head_reached | head_ended) & ~region_busy &
+      region_waiting;
+
+  assign pool_32_used = $countones(~pool_free) >= 32;
 
   // ---------------------------------------------------------------------------
   // Sample superframes
@@ -188,6 +248,33 @@ module oc_demod_cover
 
   c_sf_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) sf_wrap);
+
+  // ---------------------------------------------------------------------------
+  // Window lists and the pool
+  // ---------------------------------------------------------------------------
+  c_list_three_windows :
+  cover property (@(posedge clk) disable iff (!rst_n) list_three != '0);
+
+  c_head_from_pool :
+  cover property (@(posedge clk) disable iff (!rst_n) head_refill != '0);
+
+  c_head_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) head_cut);
+
+  c_miss_unsearched :
+  cover property (@(posedge clk) disable iff (!rst_n) miss_unsearched);
+
+  c_give_back :
+  cover property (@(posedge clk) disable iff (!rst_n) give_back != '0);
+
+  c_drop_behind_newest :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_behind);
+
+  c_push_held_by_estimate :
+  cover property (@(posedge clk) disable iff (!rst_n) push_held != '0);
+
+  c_pool_32_used :
+  cover property (@(posedge clk) disable iff (!rst_n) pool_32_used);
 
   // ---------------------------------------------------------------------------
   // Holds, refusals and drops

@@ -254,4 +254,28 @@ package oc_demod_pkg;
     return SlotW'(SlotsPerSf >> class_id);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Carrier picks
+  // ---------------------------------------------------------------------------
+  // Lowest carrier of a set, one-hot, from a prefix of ORs
+  function automatic logic [Carriers-1:0] lowest_carrier(input logic [Carriers-1:0] carriers);
+    logic [Carriers-1:0] below;
+    below = carriers;
+    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
+    return carriers & ~(below << 1);
+  endfunction
+
+  function automatic logic [CarrierW-1:0] carrier_index(input logic [Carriers-1:0] one_hot);
+    logic [CarrierW-1:0] index;
+    index = '0;
+    for (int c = 0; c < Carriers; c++) begin
+      if (one_hot[c]) begin
+        index = index | CarrierW'(c);
+      end
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -111,26 +111,6 @@ module oc_demod_plan_close
     end
   end
 
-  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] carriers);
-    logic [Carriers-1:0] below;
-    below = carriers;
-    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
-      below = below | (below << distance);
-    end
-    return carriers & ~(below << 1);
-  endfunction
-
-  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
-    logic [CarrierW-1:0] index;
-    index = '0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (one_hot[c]) begin
-        index = index | CarrierW'(c);
-      end
-    end
-    return index;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
@@ -172,8 +152,8 @@ module oc_demod_plan_close
 
         StSnap: begin
           carrier_left <= bank_present;
-          next_one_hot <= lowest(bank_present);
-          read_carrier <= index_of(lowest(bank_present));
+          next_one_hot <= lowest_carrier(bank_present);
+          read_carrier <= carrier_index(lowest_carrier(bank_present));
           state        <= StFind;
         end
 
@@ -181,8 +161,8 @@ module oc_demod_plan_close
           if (carrier_left != '0) begin
             sweep_carrier <= read_carrier;
             carrier_left  <= carrier_left & ~next_one_hot;
-            next_one_hot  <= lowest(carrier_left & ~next_one_hot);
-            read_carrier  <= index_of(lowest(carrier_left & ~next_one_hot));
+            next_one_hot  <= lowest_carrier(carrier_left & ~next_one_hot);
+            read_carrier  <= carrier_index(lowest_carrier(carrier_left & ~next_one_hot));
             load_class    <= car_class;
             load_base     <= car_base;
             load_next     <= car_next;

@@ -58,27 +58,6 @@ module oc_demod_window_list
     output logic [  CountW-1:0] shown      [Carriers]
 );
 
-  // Lowest carrier of a set, one-hot, from a prefix of ORs
-  function automatic logic [Carriers-1:0] lowest(input logic [Carriers-1:0] due);
-    logic [Carriers-1:0] below;
-    below = due;
-    for (int distance = 1; distance < Carriers; distance = distance * 2) begin
-      below = below | (below << distance);
-    end
-    return due & ~(below << 1);
-  endfunction
-
-  function automatic logic [CarrierW-1:0] index_of(input logic [Carriers-1:0] one_hot);
-    logic [CarrierW-1:0] index;
-    index = '0;
-    for (int c = 0; c < Carriers; c++) begin
-      if (one_hot[c]) begin
-        index = index | CarrierW'(c);
-      end
-    end
-    return index;
-  endfunction
-
   // Fields of an ended window in the pool
   typedef struct packed {
     logic [CountW-1:0]  base;
@@ -260,7 +239,7 @@ module oc_demod_window_list
           !(beat_valid && beat_here[c]) && !sweep_here[c] &&
           !(answer_valid && answer_here[c]);
     end
-    refill_first = lowest(refill_due);
+    refill_first = lowest_carrier(refill_due);
     for (int c = 0; c < Carriers; c++) begin
       if (refill_first[c]) begin
         refill_first_own   = refill_first_own | own[c];
@@ -330,9 +309,9 @@ module oc_demod_window_list
   logic [  ClassW-1:0] push_class;
 
   assign push_due      = loaded & ~region_sent & (now_reached | now_ended) & ~busy & ~region.waiting;
-  assign push_first    = lowest(push_due);
+  assign push_first    = lowest_carrier(push_due);
   assign serve         = push_due != '0;
-  assign serve_carrier = index_of(push_first);
+  assign serve_carrier = carrier_index(push_first);
   assign search_open   = push_first & head_open;
 
   always_comb begin
@@ -370,7 +349,7 @@ module oc_demod_window_list
   logic [Carriers-1:0] end_shown;
 
   assign end_due     = loaded & region_sent & now_ended;
-  assign close_first = lowest(end_due);
+  assign close_first = lowest_carrier(end_due);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -398,7 +377,7 @@ module oc_demod_window_list
 
   always_ff @(posedge clk) begin
     if (end_due != '0) begin
-      end_carrier <= index_of(close_first);
+      end_carrier <= carrier_index(close_first);
       end_count   <= close_count;
       end_status  <= close_status;
     end

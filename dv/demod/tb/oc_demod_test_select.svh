@@ -257,6 +257,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_unwritten_slot t = new(env);
       test = t;
     end
+    "list_tready": begin
+      oc_demod_test_list_tready t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

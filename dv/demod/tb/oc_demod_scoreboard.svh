@@ -365,6 +365,7 @@ class oc_demod_scoreboard;
     if (header_status == oc_demod_pkg::StatusOk) detected_seen++;
     llr_dropped += dropped;
     groups_matched++;
+    expected.matched = 1;
     if (trailer_status == oc_demod_pkg::StatusOk) owe(expected.report());
   endfunction
 

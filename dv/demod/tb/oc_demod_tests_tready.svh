@@ -22,7 +22,6 @@ class oc_demod_test_list_tready extends oc_demod_test;
 
   localparam int unsigned StartCarriers = 12;
   localparam int unsigned CloseBeats    = 16;
-  localparam int unsigned RecordSlots   = 300;
   localparam int unsigned AheadLimit    = 18;
   localparam int unsigned TableBanks    = 18;
   localparam longint      FreeCycles    = 4400;
@@ -93,9 +92,7 @@ class oc_demod_test_list_tready extends oc_demod_test;
     return 1024 * slot + BurstStart - window;
   endfunction
 
-  // Records in one to four distinct slots, ascending. The model gives a record
-  // looked up within 200 cycles of its bank close a GAP twin even when the
-  // found group has already left, so records stay below RecordSlots.
+  // Records in one to four distinct slots, ascending
   function oc_demod_list make_list(int unsigned carrier, int unsigned sf);
     oc_demod_list list;
     int unsigned  slots[$];
@@ -109,7 +106,7 @@ class oc_demod_test_list_tready extends oc_demod_test;
       count = urand_range(1, 4);
       while (slots.size() < count) begin
         int unsigned slot;
-        slot = urand_range(0, RecordSlots - 1);
+        slot = urand_range(0, SlotsPerSf - 1);
         if (!(slot inside {slots})) slots.push_back(slot);
       end
       slots.sort();

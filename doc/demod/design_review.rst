@@ -218,9 +218,10 @@ D29  The bank close can send a record whose lookup is still Medium   No fault. S
      again (6.3)
 D30  A lookup of a slot whose list is not written that far  Medium   No fault. The record taken later leaves only as a      unwritten_slot
      can find a record of the bank's earlier superframe              LATE burst, and no earlier record appears
-D31  Lookups first on the bank can hold s_list_tready low   Low      Open. Not checked against the RTL                      None
-     past the 320 / 2^class cycles per list of 6.2 while
-     many carriers start windows in the bank being written
+D31  Lookups first on the bank can hold s_list_tready low   Low      Open. With twelve class-0 carriers starting a window   list_tready (known issue)
+     past the 320 / 2^class cycles per list of 6.2 while             at every beat, TREADY is low about 7,900 cycles a
+     many carriers start windows in the bank being written           superframe against 3,840, and the last list comes
+                                                                     after the input has moved on and is dropped
 ==== ====================================================== ======== ====================================================== ==============================
 
 The window-start storms (storm, storm_region, storm_late, storm_stall,

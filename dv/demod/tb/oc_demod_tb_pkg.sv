@@ -33,5 +33,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_coverage.svh"
   `include "oc_demod_tests_storm.svh"
   `include "oc_demod_tests_pool.svh"
+  `include "oc_demod_tests_head.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -249,6 +249,10 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_pool_meet t = new(env);
       test = t;
     end
+    "head_end": begin
+      oc_demod_test_head_end t = new(env);
+      test = t;
+    end
     "close_queue": begin
       oc_demod_test_close_queue t = new(env);
       test = t;

@@ -5,17 +5,17 @@
 // -----------------------------------------------------------------------------
 // Start while the head's ended window has not sent its end
 // -----------------------------------------------------------------------------
-// Carriers 0 to BUSY - 1 and the target, carrier 8, all of class 0, send
-// slots 10 to 10 + ROUNDS at the class rate, each with a record. The beat
-// at offset 976 + W of every slot and the beat at offset 16 - W of the next
-// slot go back to back instead, one a cycle: the busy carriers' last beats,
-// then the target's, then d - 1 beats of carrier 40, which has no list, then
-// the target's next start and last the busy carriers' starts. The target's
-// head is its open window, and its end leaves a few cycles after the last
-// beat, so the start lands in front of it for the small delays. The delay d
-// runs from 1 in the first round up by one a round. With +SKIP=1 the target
-// sends the index at offset 15 - W of the next slot in place of its last
-// beat, so its window ends with GAP and the start comes d beats later.
+// The target, carrier 8 of class 0, sends slots 10 to 10 + ROUNDS at the
+// class rate, each with a record, except that its beat at offset 976 + W and
+// its next window start go in a train at one beat a cycle, with d - 1 beats
+// of carrier 40, which has no list, between them. Carriers 0 to BUSY - 1
+// send only in the trains. Each window they start ends a round later with a
+// skip to offset 15 - W of the next slot, just before the target's last
+// beat, so that their ends hold the end server when the target's end is due.
+// The delay d is 1 in the first round and grows by one a round, so the start
+// comes both before and after the target's end. With +SKIP=1 the target
+// sends offset 15 - W of the next slot in place of its last beat, so that
+// its window ends with GAP and keeps the LLRs its stored beats allow.
 class oc_demod_test_head_end extends oc_demod_pool_test;
 
   localparam int unsigned Target    = 8;
@@ -60,15 +60,19 @@ class oc_demod_test_head_end extends oc_demod_pool_test;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  // Every carrier sends the same number of beats a round at the class rate,
-  // so the group stays in step and the target sends last in it.
-  function void plan_carrier(int unsigned carrier);
-    use_carrier(carrier, 0);
+  function void plan_target();
+    use_carrier(Target, 0);
     for (int unsigned slot = FirstSlot; slot <= last_slot(); slot++) begin
-      send(carrier, slot, slot == FirstSlot ? 16 - Window : 17 - Window,
+      send(Target, slot, slot == FirstSlot ? 16 - Window : 17 - Window,
            slot == last_slot() ? 976 + Window : 975 + Window);
-      record_drawn(carrier, slot);
+      record_drawn(Target, slot);
     end
+  endfunction
+
+  // Busy carriers send only the beats of the trains
+  function void plan_busy(int unsigned carrier);
+    use_carrier(carrier, 0);
+    for (int unsigned slot = FirstSlot; slot < last_slot(); slot++) record_drawn(carrier, slot);
   endfunction
 
   function void queue_beat(int unsigned carrier, int unsigned symbol);
@@ -91,19 +95,23 @@ class oc_demod_test_head_end extends oc_demod_pool_test;
 
   // The train of each round follows the target's beat at offset 975 + W
   task send_rounds();
+    longint cycle;
+    wait_beat(Target, index(FirstSlot, 16 - Window), cycle);
+    for (int unsigned c = 0; c < busy; c++) queue_beat(c, index(FirstSlot, 16 - Window));
+
     for (int unsigned round = 0; round < rounds; round++) begin
       int unsigned slot;
       int unsigned ending;
-      longint      cycle;
       slot   = FirstSlot + round;
       ending = skip ? index(slot + 1, 15 - Window) : index(slot, 976 + Window);
       wait_beat(Target, index(slot, 975 + Window), cycle);
 
-      for (int unsigned c = 0; c < busy; c++) queue_beat(c, index(slot, 976 + Window));
+      for (int unsigned c = 0; c < busy; c++) queue_beat(c, index(slot + 1, 15 - Window));
       queue_beat(Target, ending);
       for (int unsigned n = 1; n < delay(round); n++) queue_beat(Filler, n);
       queue_beat(Target, index(slot + 1, 16 - Window));
-      for (int unsigned c = 0; c < busy; c++) queue_beat(c, index(slot + 1, 16 - Window));
+      if (round + 1 < rounds)
+        for (int unsigned c = 0; c < busy; c++) queue_beat(c, index(slot + 1, 16 - Window));
 
       wait_beat(Target, ending, cycle);
       end_beat.push_back(cycle);
@@ -113,8 +121,8 @@ class oc_demod_test_head_end extends oc_demod_pool_test;
   endtask
 
   virtual task body();
-    for (int unsigned c = 0; c < busy; c++) plan_carrier(c);
-    plan_carrier(Target);
+    for (int unsigned c = 0; c < busy; c++) plan_busy(c);
+    plan_target();
     fork
       send_rounds();
     join_none
@@ -153,8 +161,10 @@ class oc_demod_test_head_end extends oc_demod_pool_test;
 
   virtual function void check();
     for (int unsigned c = 0; c < busy; c++) begin
+      oc_demod_outcome_t outcome;
       expect_record_order(c);
-      for (int unsigned slot = FirstSlot; slot <= last_slot(); slot++) expect_searched(c, slot);
+      for (int unsigned slot = FirstSlot; slot < last_slot(); slot++)
+        expect_slot(c, slot, StatusGap, StatusGap, 0, outcome);
     end
     expect_record_order(Target);
     for (int unsigned slot = FirstSlot; slot < last_slot(); slot++)
@@ -162,6 +172,10 @@ class oc_demod_test_head_end extends oc_demod_pool_test;
       else expect_searched(Target, slot);
     expect_searched(Target, last_slot());
     check_timing();
+
+    // Busy windows stay open from one train to the next, so only the
+    // target's trailers are held to the bound
+    for (int unsigned c = 0; c < busy; c++) last_beat[c].delete();
     expect_latency();
     expect_model();
   endfunction

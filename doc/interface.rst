@@ -158,7 +158,9 @@ register unchanged. The sequencer uses ``min(MIN_LEAD, LEAD)`` as the late
 limit. A ``hyst_n`` of 0 acts as 1. The configuration registers may be written
 at any time. LEAD, MIN_LEAD and DEADLINE take effect at the next decision of
 the sequencer that reads them, and the other fields at the next report or scan
-that uses them. A margin or RBDC_TIMEOUT written during a scan applies to the
+that uses them. An ESN0 report or VBDC message taken in the 16 cycles before a
+write of a field that it uses (the smoothing shift, hyst_n or VBDC_LIMIT) can
+be processed with the old or the new value. A margin or RBDC_TIMEOUT written during a scan applies to the
 terminals scanned after the write, so that plan can use both values.
 
 4.2 Status
@@ -738,6 +740,8 @@ Realignment of the time count                          Section 3.2; pending comm
 LEAD written while a plan computes                     Applies from the next start
 ESN0_INIT written while a LOGON is queued or executing The LOGON takes the old or the new value (the order is
                                                        free). A LOGON pushed after the write takes the new one
+Ingest message and a write of MCS_CONFIG or VBDC_LIMIT  The message takes the old or the new value of the fields
+up to 16 cycles after it                               that it uses
 Plans completed while output is stalled                Emitted in target order, or dropped as late (10.3)
 ====================================================== ==========================================================
 

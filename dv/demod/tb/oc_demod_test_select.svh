@@ -265,6 +265,14 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_list_tready t = new(env);
       test = t;
     end
+    "rate_grid": begin
+      oc_demod_test_rate_grid t = new(env);
+      test = t;
+    end
+    "rate_miss": begin
+      oc_demod_test_rate_miss t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -17,13 +17,15 @@
 // s_list_tready low counts against the superframe of the list on the port,
 // unless that list is 18 or more ahead of the input or no table bank can be
 // free for it. The sum per superframe must stay within the sum of
-// 320 / 2^class over the lists taken for it.
+// 320 / 2^class over the lists taken for it. Every list must be in before
+// the input leaves its superframe, and LIST_ERRORS must stay 0.
 class oc_demod_test_list_tready extends oc_demod_test;
 
   localparam int unsigned StartCarriers = 12;
   localparam int unsigned CloseBeats    = 16;
   localparam int unsigned AheadLimit    = 18;
   localparam int unsigned TableBanks    = 18;
+  localparam int unsigned ListErrors    = 11;
   localparam longint      FreeCycles    = 4400;
   localparam real         Level         = 15.0;
 
@@ -353,6 +355,9 @@ class oc_demod_test_list_tready extends oc_demod_test;
       if (!(sf inside {numbers}))
         tb_error("list_tready", $sformatf("sf %06h: held %0d cycles without a planned list", sf,
                                           held[sf]));
+    if (env.model.known_count(ListErrors) != 0)
+      tb_error("list_tready", $sformatf("LIST_ERRORS %0d, want 0",
+                                        env.model.known_count(ListErrors)));
     if (excused != 0)
       tb_figure({tb_test_name, "_excused_cycles"}, $sformatf("%0d", excused));
     if (held_starts == 0)

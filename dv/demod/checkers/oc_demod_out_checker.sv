@@ -234,11 +234,11 @@ module oc_demod_out_checker
       if (stream_valid) begin
         given_state[stream_carrier] <= step(stream_kind);
       end
-      if (stream_valid && (stream_kind == KindHeader)) begin
-        groups_in[stream_carrier] <= groups_in[stream_carrier] + 1;
-      end
-      if (side_grant) begin
-        groups_in[side_carrier] <= groups_in[side_carrier] + 1;
+      // A side grant and a stream header of one carrier can share a cycle
+      for (int c = 0; c < Carriers; c++) begin
+        groups_in[c] <= groups_in[c] +
+            ((stream_valid && (stream_kind == KindHeader) && (stream_carrier == CarrierW'(c))) ?
+             1 : 0) + ((side_grant && (side_carrier == CarrierW'(c))) ? 1 : 0);
       end
       if (out_take && (out_kind == KindTrailer)) begin
         groups_out[m_burst_tdest] <= groups_out[m_burst_tdest] + 1;

@@ -265,6 +265,26 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_list_tready t = new(env);
       test = t;
     end
+    "table_pairs": begin
+      oc_demod_test_table_pairs t = new(env);
+      test = t;
+    end
+    "table_close": begin
+      oc_demod_test_table_close t = new(env);
+      test = t;
+    end
+    "table_reuse": begin
+      oc_demod_test_table_reuse t = new(env);
+      test = t;
+    end
+    "table_small": begin
+      oc_demod_test_table_small t = new(env);
+      test = t;
+    end
+    "table_reset": begin
+      oc_demod_test_table_reset t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -1,7 +1,5 @@
-// =============================================================================
-// oc_demod_tb_pkg.sv : demodulator testbench classes, model and tests
-// =============================================================================
-
+// ======================================================================// oc_demod_tb_pkg.sv : demodulator testbench classes, model and tests
+// ======================================================================
 package oc_demod_tb_pkg;
   import oc_demod_pkg::*;
 
@@ -36,5 +34,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_tready.svh"
   `include "oc_demod_tests_head.svh"
   `include "oc_demod_tests_rate.svh"
+  `include "oc_demod_tests_table.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -35,6 +35,10 @@ class oc_demod_sample_source;
   // Cycles by which each class starts late in every superframe, below 7,000
   int unsigned                  class_delay  [6];
 
+  // Cycles by which each carrier starts late, added to its class's delay
+  // and below 7,000 with it
+  int unsigned                  carrier_delay[Carriers];
+
   // Every carrier of a class due in the same cycle, without a random phase
   bit                           aligned;
 
@@ -66,6 +70,10 @@ class oc_demod_sample_source;
   oc_demod_fault_e              fault_kind   [longint];
   int unsigned                  fault_value  [longint];
   bit                           silent       [Carriers];
+
+  // Cycles from a carrier's previous beat to the beat of a symbol, keyed as
+  // the faults are, in place of the class period. A gap must be 1 or more.
+  int unsigned                  beat_gap     [longint];
 
   // One carrier's symbols first to last of one superframe, sent a cycle
   // apart instead of at the class rate
@@ -143,7 +151,7 @@ class oc_demod_sample_source;
       end_symbol[c]  = plan.span_symbols(c);
       leap(c);
       if (next_symbol[c] >= end_symbol[c]) continue;
-      due[c]         = now + 1 + class_delay[plan.class_of[c]];
+      due[c]         = now + 1 + class_delay[plan.class_of[c]] + carrier_delay[c];
       if (!aligned) due[c] += urand_range(0, period - 1);
       wheel[due[c] % WheelSize].push_back(c);
       carriers_left++;
@@ -179,13 +187,21 @@ class oc_demod_sample_source;
   endfunction
 
   function void next_of(int unsigned carrier);
+    longint index;
     next_symbol[carrier]++;
     leap(carrier);
     if (next_symbol[carrier] >= end_symbol[carrier] || silent[carrier]) begin
       carriers_left--;
       return;
     end
-    due[carrier] += period_of(carrier, next_symbol[carrier]);
+    index = fault_key(carrier, current_sf, next_symbol[carrier]);
+
+    // A set gap can be shorter than the wait on a busy port. The beat then
+    // goes in the next cycle, because the wheel has passed its due cycle.
+    if (beat_gap.exists(index)) begin
+      due[carrier] += beat_gap[index];
+      if (due[carrier] <= now) due[carrier] = now + 1;
+    end else due[carrier] += period_of(carrier, next_symbol[carrier]);
     wheel[due[carrier] % WheelSize].push_back(carrier);
   endfunction
 

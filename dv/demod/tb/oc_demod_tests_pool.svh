@@ -271,7 +271,7 @@ class oc_demod_pool_test extends oc_demod_test;
       if (outcome.sf != first_sf || outcome.header_status == StatusLate ||
           !last_beat[outcome.carrier].exists(slot))
         continue;
-      if (outcome.cycle - last_beat[outcome.carrier][slot] > LatencyBound)
+      if (outcome.cycle - last_beat[outcome.carrier][slot] > longint'(LatencyBound))
         tb_error(tb_test_name, $sformatf(
                  "carrier %0d slot %0d: trailer %0d cycles after the window's last beat, over %0d",
                  outcome.carrier, slot, outcome.cycle - last_beat[outcome.carrier][slot],

@@ -35,5 +35,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_pool.svh"
   `include "oc_demod_tests_tready.svh"
   `include "oc_demod_tests_head.svh"
+  `include "oc_demod_tests_jitter.svh"
   `include "oc_demod_test_select.svh"
 endpackage

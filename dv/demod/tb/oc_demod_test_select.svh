@@ -265,6 +265,18 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_list_tready t = new(env);
       test = t;
     end
+    "jitter_pairs": begin
+      oc_demod_test_jitter_pairs t = new(env);
+      test = t;
+    end
+    "jitter_fast": begin
+      oc_demod_test_jitter_fast t = new(env);
+      test = t;
+    end
+    "jitter_mix": begin
+      oc_demod_test_jitter_mix t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -1,6 +1,5 @@
 // ======================================================================// oc_demod_tb_pkg.sv : demodulator testbench classes, model and tests
-// ======================================================================
-package oc_demod_tb_pkg;
+// ===============================================================package oc_demod_tb_pkg;
   import oc_demod_pkg::*;
 
   `include "oc_demod_tb_util.svh"
@@ -35,5 +34,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_head.svh"
   `include "oc_demod_tests_rate.svh"
   `include "oc_demod_tests_table.svh"
+  `include "oc_demod_tests_jitter.svh"
   `include "oc_demod_test_select.svh"
 endpackage

@@ -1,5 +1,8 @@
-// ======================================================================// oc_demod_tb_pkg.sv : demodulator testbench classes, model and tests
-// ===============================================================package oc_demod_tb_pkg;
+// =============================================================================
+// oc_demod_tb_pkg.sv : demodulator testbench classes, model and tests
+// =============================================================================
+
+package oc_demod_tb_pkg;
   import oc_demod_pkg::*;
 
   `include "oc_demod_tb_util.svh"

@@ -2,17 +2,6 @@
 // oc_demod_plan.sv : burst table, list intake, lookups and bank close
 // =============================================================================
 
-// The burst table (spec 5) holds Banks superframe banks of 4,096 entries, one
-// single-port macro per bank. A bank is taken from the free pool by the first
-// list of a superframe and tagged with its superframe; it is closed when the
-// input superframe cur moves ahead of it, swept for the records never looked
-// up, and freed.
-//
-// Each entry is {valid, tid, modcod}. Per bank the flops hold the superframe,
-// the epoch, the chosen MODCOD bank, the slots taken and the last carrier; per
-// bank and carrier the list's presence, class, base and first slot not looked
-// up. A lookup clears the entry it finds, so the close sweep, which runs from
-// the first slot not looked up, sends only records that were never looked up.
 module oc_demod_plan
   import oc_demod_pkg::*;
 #(
@@ -39,8 +28,19 @@ module oc_demod_plan
   localparam int unsigned PlaceW = SlotW + MaxClass;
   localparam int unsigned TotalW = TableAddrW + 1;
   localparam int unsigned EntryW = 1 + TidW + ModcodW;
+  localparam int unsigned WordW = 2 * EntryW;
+  localparam int unsigned WordAddrW = TableAddrW - 1;
+  localparam int unsigned MarkW = 64;
+  localparam int unsigned MarkBitW = $clog2(MarkW);
+  localparam int unsigned MarkWords = TableSlots / MarkW;
+  localparam int unsigned MarkAddrW = TableAddrW - MarkBitW;
   localparam int unsigned SideW = CarrierW + $bits(burst_t);
-  localparam int unsigned NoEpochDepth = 4;
+
+  // Lookups between the take and the NO_EPOCH push. The queue holds at least
+  // those, the burst it is sending and one more, so lookups at one a cycle
+  // never wait while the side output takes a burst a cycle.
+  localparam int unsigned LookupStages = 4;
+  localparam int unsigned NoEpochDepth = 2 ** $clog2(LookupStages + 2);
   localparam int unsigned NoEpochCountW = $clog2(NoEpochDepth + 1);
 
   // A bank index is below Banks by construction. Reads go through this
@@ -72,6 +72,7 @@ module oc_demod_plan
   logic [Banks-1:0][  Carriers-1:0][    ClassW-1:0] list_class;
   logic [Banks-1:0][  Carriers-1:0][TableAddrW-1:0] list_base;
   logic [Banks-1:0][  Carriers-1:0][     SlotW-1:0] list_next;
+  logic [Banks-1:0][ MarkWords-1:0]                 marks_valid;
 
   assign bank_open = bank_used & ~bank_closing;
 
@@ -81,16 +82,20 @@ module oc_demod_plan
     end
   end
 
-  // Per carrier, the last window start looked up (spec 5.3), and that of the
-  // carrier of the list in progress
-  logic [Carriers-1:0]              lws_valid;
-  logic [Carriers-1:0][SfTagW-1:0]  lws_sf;
-  logic [Carriers-1:0][ SlotW-1:0]  lws_slot;
-  logic                             list_lws_valid;
-  logic               [SfTagW-1:0]  list_lws_sf;
-  logic               [PlaceW-1:0]  list_lws_start;
-  logic                             offer_here;
-  logic               [PlaceW-1:0]  offer_start;
+  // Per carrier, the last window start looked up (spec 5.3), that of the
+  // carrier of the list in progress, and the request offered a cycle ago
+  logic [Carriers-1:0]                lws_valid;
+  logic [Carriers-1:0][  SfTagW-1:0]  lws_sf;
+  logic [Carriers-1:0][   SlotW-1:0]  lws_slot;
+  logic                               list_lws_valid;
+  logic               [  SfTagW-1:0]  list_lws_sf;
+  logic               [  PlaceW-1:0]  list_lws_start;
+  logic                               offer_valid;
+  logic               [  SfTagW-1:0]  offer_sf;
+  logic               [CarrierW-1:0]  offer_carrier;
+  logic               [   SlotW-1:0]  offer_slot;
+  logic                               offer_here;
+  logic               [  PlaceW-1:0]  offer_start;
 
   // ---------------------------------------------------------------------------
   // List intake
@@ -108,11 +113,14 @@ module oc_demod_plan
   logic [  CarrierW-1:0] hdr_carrier;
   logic [    ClassW-1:0] hdr_class;
   logic [TableAddrW-1:0] hdr_base;
-  logic                  wr_req;
+  logic                  wr_en;
   logic [     BankW-1:0] wr_bank;
-  logic [TableAddrW-1:0] wr_addr;
-  logic [    EntryW-1:0] wr_data;
-  logic                  wr_grant;
+  logic [ WordAddrW-1:0] wr_addr;
+  logic [     WordW-1:0] wr_data;
+  logic                  table_we;
+  logic [     BankW-1:0] table_bank;
+  logic [ WordAddrW-1:0] table_waddr;
+  logic [     WordW-1:0] table_wdata;
   logic                  list_busy;
   logic [     BankW-1:0] list_busy_bank;
   logic [     SlotW-1:0] list_busy_wp;
@@ -154,7 +162,7 @@ module oc_demod_plan
       .lws_sf       (list_lws_sf),
       .lws_start    (list_lws_start),
       .offer_valid  (offer_here),
-      .offer_sf     (lookup.req_sf),
+      .offer_sf     (offer_sf),
       .offer_start  (offer_start),
       .hdr_take     (hdr_take),
       .ref_take     (ref_take),
@@ -167,11 +175,10 @@ module oc_demod_plan
       .hdr_carrier  (hdr_carrier),
       .hdr_class    (hdr_class),
       .hdr_base     (hdr_base),
-      .wr_req       (wr_req),
+      .wr_en        (wr_en),
       .wr_bank      (wr_bank),
       .wr_addr      (wr_addr),
       .wr_data      (wr_data),
-      .wr_grant     (wr_grant),
       .busy         (list_busy),
       .busy_bank    (list_busy_bank),
       .busy_wp      (list_busy_wp),
@@ -223,8 +230,10 @@ module oc_demod_plan
   logic [     BankW-1:0] sweep_bank;
   logic [  CarrierW-1:0] sweep_read_carrier;
   logic                  sw_req;
+  // The slot parity of the sweep's address is taken inside the close unit.
+  // verilator lint_off UNUSEDSIGNAL
   logic [TableAddrW-1:0] sw_addr;
-  logic                  sw_grant;
+  // verilator lint_on UNUSEDSIGNAL
   logic                  sweep_valid;
   logic                  sweep_ready;
   logic [  CarrierW-1:0] sweep_side_carrier;
@@ -233,7 +242,12 @@ module oc_demod_plan
   logic [     BankW-1:0] free_bank;
   logic                  free_mc_valid;
   logic                  free_mc;
-  logic [Banks-1:0][EntryW-1:0] bank_rdata;
+  logic [TableAddrW-1:0] sweep_data_addr;
+  logic [Banks-1:0][ WordW-1:0] bank_rdata;
+  logic [Banks-1:0][ MarkW-1:0] marks_rdata;
+  logic [Banks-1:0][EntryW-1:0] sweep_entry;
+  logic [Banks-1:0]             sweep_looked;
+  logic [Banks-1:0][EntryW-1:0] lookup_entry;
 
   oc_demod_plan_close #(
       .Banks(Banks)
@@ -254,8 +268,9 @@ module oc_demod_plan
       .bank_mc      (bank_mc[bank_at(sweep_bank)]),
       .rd_req       (sw_req),
       .rd_addr      (sw_addr),
-      .rd_grant     (sw_grant),
-      .rd_data      (bank_rdata[bank_at(sweep_bank)]),
+      .data_addr    (sweep_data_addr),
+      .rd_entry     (sweep_entry[bank_at(sweep_bank)]),
+      .rd_looked    (sweep_looked[bank_at(sweep_bank)]),
       .out_valid    (sweep_valid),
       .out_ready    (sweep_ready),
       .out_carrier  (sweep_side_carrier),
@@ -304,22 +319,26 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   // Slot lookups
   // ---------------------------------------------------------------------------
-  // Worst lookup latency: a request taken in cycle t is answered in cycle
-  // t + 5, always, because lookups have the bank port first: t + 1 finds the
-  // bank, t + 2 reads the carrier's list state, t + 3 reads the entry, t + 4
-  // takes the entry (and clears the slot in the bank), t + 5 answers. req_ready is
-  // low in the cycle after a request is taken, so that the clearing write of
-  // one lookup never meets the read of the next, and while the NO_EPOCH queue
-  // could not take the side bursts of the lookups in flight.
+  // A request taken in cycle t finds its bank at t + 1, reads the carrier's
+  // list state at t + 2, reads the table word and writes the slot's mark at
+  // t + 3, takes the entry at t + 4 and is answered at t + 5.
+  logic                    req_take;
+
   logic                    l1_valid;
   logic [    SfTagW-1:0]   l1_sf;
   logic [  CarrierW-1:0]   l1_carrier;
   logic [     SlotW-1:0]   l1_slot;
+  logic                    l1_prev_valid;
+  logic [    SfTagW-1:0]   l1_prev_sf;
+  logic [     SlotW-1:0]   l1_prev_slot;
+  logic [    SfTagW-1:0]   l1_prev_diff;
+  logic                    l1_after;
   logic                    l1_found;
   logic [     BankW-1:0]   l1_bank;
   logic [     Banks-1:0]   l1_match;
 
   logic                    l2_valid;
+  logic                    l2_after;
   logic                    l2_found;
   logic [     BankW-1:0]   l2_bank;
   logic [     Banks-1:0]   l2_match;
@@ -330,39 +349,51 @@ module oc_demod_plan
   logic [TableAddrW-1:0]   l2_base;
   logic [     SlotW-1:0]   l2_next;
   logic                    l2_unwritten;
-  logic                    l2_in_range;
-  logic                    l2_readable;
+  logic                    l2_lookup;
 
   logic                    l3_valid;
-  logic                    l3_readable;
+  logic                    l3_mark;
+  logic                    l3_read;
   logic [     BankW-1:0]   l3_bank;
   logic [TableAddrW-1:0]   l3_addr;
   logic [  CarrierW-1:0]   l3_carrier;
   logic [    ClassW-1:0]   l3_class;
   logic [     SlotW-1:0]   l3_slot;
+  logic                    l3_forward;
+  logic [     MarkW-1:0]   l3_bit;
 
   logic                    l4_valid;
-  logic                    l4_readable;
+  logic                    l4_read;
   logic [     BankW-1:0]   l4_bank;
-  logic [TableAddrW-1:0]   l4_addr;
+  logic                    l4_odd;
   logic [  CarrierW-1:0]   l4_carrier;
   logic [    ClassW-1:0]   l4_class;
   logic [     SlotW-1:0]   l4_slot;
+  logic                    l4_forward;
+  logic [     WordW-1:0]   l4_written;
   logic [    EntryW-1:0]   l4_entry;
   logic                    l4_record;
   logic                    l4_mc_valid;
   burst_t                  l4_burst;
 
-  logic                    req_take;
   logic [NoEpochCountW-1:0] ne_count;
   logic                    ne_room;
 
-  assign ne_room  = (ne_count + NoEpochCountW'(l2_valid) + NoEpochCountW'(l3_valid)
-                   + NoEpochCountW'(l4_valid)) < NoEpochCountW'(NoEpochDepth);
-  assign lookup.req_ready = rst_n && !l1_valid && ne_room;
+  assign ne_room = (ne_count + NoEpochCountW'(l1_valid) + NoEpochCountW'(l2_valid)
+                   + NoEpochCountW'(l3_valid) + NoEpochCountW'(l4_valid))
+                   < NoEpochCountW'(NoEpochDepth);
+  assign lookup.req_ready = rst_n && ne_room;
   assign req_take = lookup.req_valid && lookup.req_ready;
 
-  // Stage 1: the open bank of the superframe
+  // Stage 1: the open bank of the superframe, and whether the slot comes
+  // after the carrier's last window start looked up. A start at that slot
+  // again, or behind it, finds no record: every record it could find was
+  // found by the earlier start or is LATE.
+  assign l1_prev_diff = l1_sf - l1_prev_sf;
+  assign l1_after     = !l1_prev_valid
+                     || ((l1_prev_diff == '0) ? (l1_slot > l1_prev_slot)
+                                              : !l1_prev_diff[SfTagW-1]);
+
   always_comb begin
     l1_found = 1'b0;
     l1_bank  = '0;
@@ -377,7 +408,7 @@ module oc_demod_plan
 
   // Stage 2: the carrier's list, read in every bank and picked by the
   // one-hot match. A slot at or above the write pointer of the list being
-  // taken has no record yet: a record taken for it from now on is LATE.
+  // taken is not written yet: a record taken for it from now on is LATE.
   always_comb begin
     l2_present = 1'b0;
     l2_class   = '0;
@@ -395,12 +426,19 @@ module oc_demod_plan
 
   assign l2_unwritten = list_busy && (list_busy_bank == l2_bank) && (list_carrier == l2_carrier)
                      && (l2_slot >= list_busy_wp);
-  assign l2_in_range  = l2_valid && l2_found && l2_present && (l2_slot < class_slots(l2_class));
-  assign l2_readable  = l2_in_range && !l2_unwritten;
+  assign l2_lookup    = l2_valid && l2_after && l2_found && l2_present
+                     && (l2_slot < class_slots(l2_class));
+
+  // Stage 3: a table write of the word read in the same cycle is taken from
+  // the write port, so the macro's answer to a collision is never used.
+  assign l3_forward = table_we && (table_bank == l3_bank)
+                   && (table_waddr == l3_addr[TableAddrW-1:1]);
+  assign l3_bit     = MarkW'(1) << l3_addr[MarkBitW-1:0];
 
   // Stage 4: the entry
-  assign l4_entry    = bank_rdata[bank_at(l4_bank)];
-  assign l4_record   = l4_valid && l4_readable && l4_entry[EntryW-1];
+  assign l4_entry    = !l4_forward ? lookup_entry[bank_at(l4_bank)]
+                     : l4_odd ? l4_written[WordW-1-:EntryW] : l4_written[EntryW-1:0];
+  assign l4_record   = l4_valid && l4_read && l4_entry[EntryW-1];
   assign l4_mc_valid = bank_mc_valid[bank_at(l4_bank)];
   assign l4_burst    = '{
           tid: l4_entry[EntryW-2-:TidW],
@@ -415,11 +453,11 @@ module oc_demod_plan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      l1_valid  <= 1'b0;
-      l2_valid  <= 1'b0;
-      l3_valid  <= 1'b0;
-      l4_valid  <= 1'b0;
-      lws_valid <= '0;
+      l1_valid <= 1'b0;
+      l2_valid <= 1'b0;
+      l3_valid <= 1'b0;
+      l4_valid <= 1'b0;
+      l3_mark  <= 1'b0;
       lookup.rsp_valid <= 1'b0;
       lookup.rsp_hit   <= 1'b0;
     end else begin
@@ -427,96 +465,101 @@ module oc_demod_plan
       l2_valid <= l1_valid;
       l3_valid <= l2_valid;
       l4_valid <= l3_valid;
-      if (req_take) begin
-        lws_valid[lookup.req_carrier] <= 1'b1;
-      end
+      l3_mark  <= l2_lookup;
       lookup.rsp_valid <= l4_valid;
       lookup.rsp_hit   <= l4_record && l4_mc_valid;
     end
   end
 
+  // The carrier's last start is read as the request is taken, before the
+  // request replaces it.
   always_ff @(posedge clk) begin
     if (req_take) begin
-      l1_sf      <= lookup.req_sf;
-      l1_carrier <= lookup.req_carrier;
-      l1_slot    <= lookup.req_slot;
-      lws_sf[lookup.req_carrier]   <= lookup.req_sf;
-      lws_slot[lookup.req_carrier] <= lookup.req_slot;
+      l1_sf         <= lookup.req_sf;
+      l1_carrier    <= lookup.req_carrier;
+      l1_slot       <= lookup.req_slot;
+      l1_prev_valid <= lws_valid[lookup.req_carrier];
+      l1_prev_sf    <= lws_sf[lookup.req_carrier];
+      l1_prev_slot  <= lws_slot[lookup.req_carrier];
     end
+    l2_after    <= l1_after;
     l2_found    <= l1_found;
     l2_bank     <= l1_bank;
     l2_match    <= l1_match;
     l2_carrier  <= l1_carrier;
     l2_slot     <= l1_slot;
-    l3_readable <= l2_readable;
+    l3_read     <= l2_lookup && !l2_unwritten;
     l3_bank     <= l2_bank;
     l3_addr     <= l2_base + TableAddrW'(l2_slot);
     l3_carrier  <= l2_carrier;
     l3_class    <= l2_class;
     l3_slot     <= l2_slot;
-    l4_readable <= l3_readable;
+    l4_read     <= l3_read;
     l4_bank     <= l3_bank;
-    l4_addr     <= l3_addr;
+    l4_odd      <= l3_addr[0];
     l4_carrier  <= l3_carrier;
     l4_class    <= l3_class;
     l4_slot     <= l3_slot;
+    l4_forward  <= l3_forward;
+    l4_written  <= table_wdata;
     // The burst is 0 without a record; a NO_EPOCH record shows its status.
     lookup.rsp_burst <= l4_record ? l4_burst : '0;
   end
 
-  // The list's carrier reads its last window start from registers that take
-  // the lookup of the same cycle, so that the record check, and tready with
-  // it, does not wait for the carrier mux. The slot is kept in start units
-  // of the list's class. The state of both the carrier in progress and that
-  // of a header on the port is worked out, and the header picks last.
-  logic              hdr_lws_valid;
-  logic [SfTagW-1:0] hdr_lws_sf;
-  logic [ SlotW-1:0] hdr_lws_slot;
-  logic              next_lws_valid;
-  logic [SfTagW-1:0] next_lws_sf;
-  logic [ SlotW-1:0] next_lws_slot;
-
-  always_comb begin
-    hdr_lws_valid  = lws_valid[hdr_carrier];
-    hdr_lws_sf     = lws_sf[hdr_carrier];
-    hdr_lws_slot   = lws_slot[hdr_carrier];
-    next_lws_valid = lws_valid[list_carrier];
-    next_lws_sf    = lws_sf[list_carrier];
-    next_lws_slot  = lws_slot[list_carrier];
-    if (req_take && (lookup.req_carrier == hdr_carrier)) begin
-      hdr_lws_valid = 1'b1;
-      hdr_lws_sf    = lookup.req_sf;
-      hdr_lws_slot  = lookup.req_slot;
-    end
-    if (req_take && (lookup.req_carrier == list_carrier)) begin
-      next_lws_valid = 1'b1;
-      next_lws_sf    = lookup.req_sf;
-      next_lws_slot  = lookup.req_slot;
+  // ---------------------------------------------------------------------------
+  // Last window starts
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lws_valid <= '0;
+    end else if (req_take) begin
+      lws_valid[lookup.req_carrier] <= 1'b1;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (req_take) begin
+      lws_sf[lookup.req_carrier]   <= lookup.req_sf;
+      lws_slot[lookup.req_carrier] <= lookup.req_slot;
+    end
+  end
+
+  // The record check of the list in progress reads its carrier's last start
+  // from registers and counts the request that was on offer in the cycle
+  // before, so that no path runs from the lookup queue to tready. Between
+  // them they hold every start from the cycle after its request is first
+  // offered, and a record taken in that first cycle is still written before
+  // the lookup reads. The slot is kept in start units of the list's class.
+  // The state of both the carrier in progress and that of a header on the
+  // port is worked out, and the header picks last.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_lws_valid <= 1'b0;
+      offer_valid    <= 1'b0;
     end else begin
-      list_lws_valid <= hdr_take ? hdr_lws_valid : next_lws_valid;
+      list_lws_valid <= hdr_take ? lws_valid[hdr_carrier] : lws_valid[list_carrier];
+      offer_valid    <= lookup.req_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    list_lws_sf    <= hdr_take ? hdr_lws_sf : next_lws_sf;
-    list_lws_start <= hdr_take ? PlaceW'(hdr_lws_slot) << hdr_class
-                               : PlaceW'(next_lws_slot) << list_busy_class;
+    list_lws_sf    <= hdr_take ? lws_sf[hdr_carrier] : lws_sf[list_carrier];
+    list_lws_start <= hdr_take ? PlaceW'(lws_slot[hdr_carrier]) << hdr_class
+                               : PlaceW'(lws_slot[list_carrier]) << list_busy_class;
+    offer_sf       <= lookup.req_sf;
+    offer_carrier  <= lookup.req_carrier;
+    offer_slot     <= lookup.req_slot;
   end
 
-  // A request on offer counts already: the ingest offers it from the cycle
-  // after the window's first beat, and a record taken from then on comes
-  // after the window start. The requests of one carrier come in slot order,
-  // so the one on offer is the latest.
-  assign offer_here  = lookup.req_valid && (lookup.req_carrier == list_carrier);
-  assign offer_start = PlaceW'(lookup.req_slot) << list_busy_class;
+  // The requests of one carrier come in slot order, so the one on offer is
+  // its latest.
+  assign offer_here  = offer_valid && (offer_carrier == list_carrier);
+  assign offer_start = PlaceW'(offer_slot) << list_busy_class;
 
-  // NO_EPOCH records leave as side bursts; the lookup answers no hit.
+  // ---------------------------------------------------------------------------
+  // NO_EPOCH bursts
+  // ---------------------------------------------------------------------------
+  // The record leaves as a side burst and the lookup answers no hit.
   logic             ne_valid;
   logic             ne_ready;
   logic [SideW-1:0] ne_data;
@@ -543,59 +586,110 @@ module oc_demod_plan
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Bank ports: lookup reads, then lookup clears, then the sweep, then lists
+  // Table banks
   // ---------------------------------------------------------------------------
-  // Every readable entry that a lookup reads is cleared, record or not, so
-  // that the port choice, and s_list_tready with it, does not wait for the
-  // bank's read data. An entry without a record is already 0.
-  logic [Banks-1:0] port_lookup_rd;
-  logic [Banks-1:0] port_lookup_wr;
-  logic [Banks-1:0] port_sweep_rd;
-  logic [Banks-1:0] port_list_wr;
+  // Each word holds the entries of an even slot and the odd slot after it.
+  // Lists alone write the table. Lookups read open banks and the sweep reads
+  // closing ones, never both in one bank and cycle.
+  //
+  // A list write reaches the table a cycle after its beat is taken, since the
+  // LATE test that decides it waits for the lookup on offer. A lookup taken
+  // after the beat reads its word three cycles later at the earliest.
+  logic [    Banks-1:0] port_lookup_rd;
+  logic [    Banks-1:0] port_sweep_rd;
+  logic [    Banks-1:0] port_list_wr;
 
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      port_lookup_rd[b] = l3_valid && l3_readable && (l3_bank == BankW'(b));
-      // Every slot looked up is cleared, a record or not, so that the read
-      // data never reaches the port arbitration (and s_list_tready).
-      port_lookup_wr[b] = l4_valid && l4_readable && (l4_bank == BankW'(b));
-      port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b))
-                       && !port_lookup_rd[b] && !port_lookup_wr[b];
-      port_list_wr[b]   = wr_req && (wr_bank == BankW'(b))
-                       && !port_lookup_rd[b] && !port_lookup_wr[b]
-                       && !(sw_req && (sweep_bank == BankW'(b)));
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_we <= 1'b0;
+    end else begin
+      table_we <= wr_en;
     end
   end
 
-  assign sw_grant = |port_sweep_rd;
-  assign wr_grant = |port_list_wr;
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      table_bank  <= wr_bank;
+      table_waddr <= wr_addr;
+      table_wdata <= wr_data;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      port_lookup_rd[b] = l3_valid && l3_read && (l3_bank == BankW'(b));
+      port_sweep_rd[b]  = sw_req && (sweep_bank == BankW'(b));
+      port_list_wr[b]   = table_we && (table_bank == BankW'(b));
+    end
+  end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic                  en;
-    logic                  we;
-    logic [TableAddrW-1:0] addr;
-    logic [    EntryW-1:0] wdata;
+    logic                 read;
+    logic [WordAddrW-1:0] read_addr;
 
-    assign en    = rst_n && (port_lookup_rd[b] || port_lookup_wr[b] || port_sweep_rd[b]
-                          || port_list_wr[b]);
-    assign we    = port_lookup_wr[b] || port_list_wr[b];
-    assign addr  = port_lookup_rd[b] ? l3_addr
-                 : port_lookup_wr[b] ? l4_addr
-                 : port_sweep_rd[b]  ? sw_addr
-                 : wr_addr;
-    assign wdata = port_lookup_wr[b] ? '0 : wr_data;
+    assign read      = rst_n && (port_lookup_rd[b] || port_sweep_rd[b]);
+    assign read_addr = port_lookup_rd[b] ? l3_addr[TableAddrW-1:1] : sw_addr[TableAddrW-1:1];
 
-    oc_ram_1rw #(
-        .Depth(TableSlots),
-        .Width(EntryW)
+    oc_ram_1r1w #(
+        .Depth(TableSlots / 2),
+        .Width(WordW)
     ) u_table (
         .clk  (clk),
-        .en   (en),
-        .we   (we),
-        .addr (addr),
-        .wdata(wdata),
-        .rdata(bank_rdata[b])
+        .re   (read),
+        .raddr(read_addr),
+        .rdata(bank_rdata[b]),
+        .we   (port_list_wr[b]),
+        .waddr(table_waddr),
+        .wdata(table_wdata)
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Looked-up marks
+  // ---------------------------------------------------------------------------
+  // One bit per slot. A marks word reads as zero until its valid bit is set,
+  // so no array is cleared: the first mark of a word since the bank was
+  // freed writes the whole word, every later one its own bit.
+  logic [Banks-1:0] mark_write;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      mark_write[b] = l3_valid && l3_mark && (l3_bank == BankW'(b));
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_marks
+    logic             first;
+    logic [MarkW-1:0] mask;
+
+    assign first = !marks_valid[b][l3_addr[TableAddrW-1-:MarkAddrW]];
+    assign mask  = first ? '1 : l3_bit;
+
+    oc_ram_1r1w_mask #(
+        .Depth(MarkWords),
+        .Width(MarkW)
+    ) u_marks (
+        .clk  (clk),
+        .re   (rst_n && port_sweep_rd[b]),
+        .raddr(sw_addr[TableAddrW-1-:MarkAddrW]),
+        .rdata(marks_rdata[b]),
+        .we   (rst_n && mark_write[b]),
+        .waddr(l3_addr[TableAddrW-1-:MarkAddrW]),
+        .wdata(l3_bit),
+        .wmask(mask)
+    );
+  end
+
+  // Each bank's read data is cut to the slot's entry, and its mark to the
+  // slot's bit, before the pick among banks.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      lookup_entry[b] = l4_odd ? bank_rdata[b][WordW-1-:EntryW] : bank_rdata[b][EntryW-1:0];
+      sweep_entry[b]  = sweep_data_addr[0] ? bank_rdata[b][WordW-1-:EntryW]
+                                           : bank_rdata[b][EntryW-1:0];
+      sweep_looked[b] = marks_valid[b][sweep_data_addr[TableAddrW-1-:MarkAddrW]]
+                     && marks_rdata[b][sweep_data_addr[MarkBitW-1:0]];
+    end
   end
 
   // A bank may not be swept while a list is written into it or a lookup of it
@@ -614,14 +708,18 @@ module oc_demod_plan
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_used     <= '0;
-      bank_closing  <= '0;
-      list_present  <= '0;
+      bank_used    <= '0;
+      bank_closing <= '0;
+      list_present <= '0;
+      marks_valid  <= '0;
     end else begin
       for (int b = 0; b < Banks; b++) begin
         // Close when cur moves ahead of the bank's superframe (spec 5.2)
         if (bank_used[b] && lookup.cur_valid && sf_ahead(lookup.cur_sf, bank_tag[b])) begin
           bank_closing[b] <= 1'b1;
+        end
+        if (mark_write[b]) begin
+          marks_valid[b][l3_addr[TableAddrW-1-:MarkAddrW]] <= 1'b1;
         end
       end
       if (hdr_take) begin
@@ -634,6 +732,7 @@ module oc_demod_plan
         bank_used[free_bank]    <= 1'b0;
         bank_closing[free_bank] <= 1'b0;
         list_present[free_bank] <= '0;
+        marks_valid[free_bank]  <= '0;
       end
     end
   end
@@ -646,14 +745,14 @@ module oc_demod_plan
       bank_mc[hdr_bank]       <= hdr_mc;
     end
     if (set_valid) begin
-      bank_total[set_bank]                <= TotalW'(set_base) + TotalW'(class_slots(set_class));
-      bank_last[set_bank]                 <= set_carrier;
-      list_class[set_bank][set_carrier]   <= set_class;
-      list_base[set_bank][set_carrier]    <= set_base;
-      list_next[set_bank][set_carrier]    <= '0;
+      bank_total[set_bank]              <= TotalW'(set_base) + TotalW'(class_slots(set_class));
+      bank_last[set_bank]               <= set_carrier;
+      list_class[set_bank][set_carrier] <= set_class;
+      list_base[set_bank][set_carrier]  <= set_base;
+      list_next[set_bank][set_carrier]  <= '0;
     end
-    // The first slot not looked up moves on when it is looked up.
-    if (l2_in_range && (l2_slot == l2_next)) begin
+    // The first slot not looked up moves on while lookups come slot after slot.
+    if (l2_lookup && (l2_slot == l2_next)) begin
       list_next[l2_bank][l2_carrier] <= l2_slot + 1'b1;
     end
   end

@@ -2,18 +2,6 @@
 // oc_demod_plan_close.sv : bank close sweep
 // =============================================================================
 
-// Closes one table bank at a time (spec 5.2). For each carrier with a list in
-// the bank, in carrier order, it reads the slots from the carrier's first slot
-// not looked up to its last, and every valid entry leaves as a side burst with
-// status GAP. A looked-up entry was cleared by its lookup, so a slot skipped
-// by the window starts still leaves here. When the last read has returned the
-// bank is freed and its MODCOD reference is given back.
-//
-// Cycles of one close: one per swept slot, two per carrier with a list, and a
-// few to start and end: at most 4,096 + 2 x 64 + 5 = 4,229 while the side
-// output takes a burst per cycle. The sweep waits while a list is still being
-// written into the bank or a lookup of it is in flight, which takes at most
-// the rest of that list.
 module oc_demod_plan_close
   import oc_demod_pkg::*;
 #(
@@ -41,11 +29,14 @@ module oc_demod_plan_close
     input  logic                  bank_mc_valid,
     input  logic                  bank_mc,
 
-    // Table reads of the swept bank
+    // Table and marks reads of the swept bank at a slot's address. In the
+    // next cycle data_addr holds that address, and the slot's entry and
+    // whether a lookup marked it are returned.
     output logic                  rd_req,
     output logic [TableAddrW-1:0] rd_addr,
-    input  logic                  rd_grant,
-    input  logic [    EntryW-1:0] rd_data,
+    output logic [TableAddrW-1:0] data_addr,
+    input  logic [    EntryW-1:0] rd_entry,
+    input  logic                  rd_looked,
 
     // GAP bursts, to the side output
     output logic                out_valid,
@@ -90,6 +81,7 @@ module oc_demod_plan_close
   logic [  CarrierW-1:0]   d_carrier;
   logic [    ClassW-1:0]   d_class;
   logic [     SlotW-1:0]   d_slot;
+  logic [TableAddrW-1:0]   d_addr;
 
   // ---------------------------------------------------------------------------
   // Bank and carrier choice
@@ -114,6 +106,9 @@ module oc_demod_plan_close
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
+  // One close takes a cycle per swept slot, two per carrier with a list and a
+  // few to start and end: at most 4,096 + 2 x 64 + 5 = 4,229 cycles while the
+  // side output takes a burst a cycle.
   logic [QueueCountW-1:0] queue_count;
   logic                   queue_room;
 
@@ -181,7 +176,7 @@ module oc_demod_plan_close
         end
 
         StRead: begin
-          if (rd_req && rd_grant) begin
+          if (rd_req) begin
             sw_slot <= sw_slot + 1'b1;
             sw_addr <= sw_addr + 1'b1;
             if (sw_slot + 1'b1 == sw_end) begin
@@ -207,12 +202,14 @@ module oc_demod_plan_close
       d_carrier <= '0;
       d_class   <= '0;
       d_slot    <= '0;
+      d_addr    <= '0;
     end else begin
-      d_valid <= rd_req && rd_grant;
-      if (rd_req && rd_grant) begin
+      d_valid <= rd_req;
+      if (rd_req) begin
         d_carrier <= sweep_carrier;
         d_class   <= sw_class;
         d_slot    <= sw_slot;
+        d_addr    <= sw_addr;
       end
     end
   end
@@ -224,12 +221,14 @@ module oc_demod_plan_close
   burst_t               push_burst;
   logic [SideW-1:0]     queue_out;
 
-  assign push       = d_valid && rd_data[EntryW-1];
+  // A record leaves unless its slot was looked up.
+  assign data_addr  = d_addr;
+  assign push       = d_valid && rd_entry[EntryW-1] && !rd_looked;
   assign push_burst = '{
-          tid: rd_data[EntryW-2-:TidW],
+          tid: rd_entry[EntryW-2-:TidW],
           sf: bank_sf,
           start: StartW'(d_slot << d_class),
-          modcod: rd_data[ModcodW-1:0],
+          modcod: rd_entry[ModcodW-1:0],
           epoch: bank_epoch,
           class_id: d_class,
           bank: bank_mc,

@@ -2,16 +2,6 @@
 // oc_demod_plan_list.sv : burst-list intake, checks and table writes
 // =============================================================================
 
-// Takes the lists of s_list (spec 6.2), checks them, and writes every slot of
-// an accepted list into its table bank: the record at its slot, an empty entry
-// at every slot without one. A record is taken in the cycle its slot is
-// written, so a lookup sees exactly the records taken before its window start.
-//
-// tready is low in reset, while a header is held (its superframe 18 or more
-// ahead of cur, or no bank free for a new superframe), while the slots below
-// the presented record are written empty, while the slots after the last
-// record are written empty, in a cycle where a lookup or the close sweep has
-// the bank's port, and while a LATE record waits for the side output.
 module oc_demod_plan_list
   import oc_demod_pkg::*;
 #(
@@ -19,7 +9,9 @@ module oc_demod_plan_list
     localparam int unsigned BankW  = $clog2(Banks),
     localparam int unsigned TotalW = TableAddrW + 1,
     localparam int unsigned PlaceW = SlotW + MaxClass,
-    localparam int unsigned EntryW = 1 + TidW + ModcodW
+    localparam int unsigned EntryW = 1 + TidW + ModcodW,
+    localparam int unsigned WordW  = 2 * EntryW,
+    localparam int unsigned WordAddrW = TableAddrW - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +45,7 @@ module oc_demod_plan_list
 
     // Last window start of the carrier of the list in progress (spec 5.3),
     // its slot in start units of the list's class, as held and as offered
-    // by a lookup request of that carrier
+    // by a lookup request of that carrier in the cycle before
     output logic [CarrierW-1:0] list_carrier,
     output logic [  ClassW-1:0] list_class,
     input  logic                lws_valid,
@@ -77,12 +69,11 @@ module oc_demod_plan_list
     output logic [    ClassW-1:0] hdr_class,
     output logic [TableAddrW-1:0] hdr_base,
 
-    // Table writes
-    output logic                  wr_req,
-    output logic [     BankW-1:0] wr_bank,
-    output logic [TableAddrW-1:0] wr_addr,
-    output logic [    EntryW-1:0] wr_data,
-    input  logic                  wr_grant,
+    // Table writes, one word of two slots a cycle
+    output logic                 wr_en,
+    output logic [    BankW-1:0] wr_bank,
+    output logic [WordAddrW-1:0] wr_addr,
+    output logic [    WordW-1:0] wr_data,
 
     // List in progress: its slots from busy_wp up are not written yet
     output logic             busy,
@@ -150,10 +141,12 @@ module oc_demod_plan_list
   logic                    in_mc;
   logic [CarrierW-1:0]     in_carrier;
   logic [  ClassW-1:0]     in_class;
-  logic [TableAddrW-1:0]   in_base;
   logic [   SlotW-1:0]     in_slots;
-  logic [   SlotW-1:0]     in_wp;
-  logic [  PlaceW-1:0]     in_wp_start;
+  logic [   SlotW-1:0]     in_wp;        // first slot not written, always even
+  logic [ WordAddrW-1:0]   in_word;      // word of in_wp
+  logic [  PlaceW-1:0]     in_wp_start;  // in_wp and the pair after it, in start units
+  logic [  PlaceW-1:0]     in_next_start;
+  logic [  EntryW-1:0]     in_low_entry; // even entry of the word below in_wp
   logic [         8:0]     in_count;
   logic [         8:0]     in_seen;
   logic                    in_prev_valid;
@@ -280,9 +273,8 @@ module oc_demod_plan_list
         || ((distance != '0) && !distance[SfTagW-1]);
   endfunction
 
-  // A request on offer stands for the latest start. Both checks are made
-  // beside each other and the offer picks last, so that the lookup queue's
-  // read stays off the path to tready.
+  // An offered request stands for the latest start. Both checks are made
+  // beside each other and the offer picks last.
   assign held_late   = lws_valid && started(lws_sf, lws_start, in_sf[SfTagW-1:0], beat_start);
   assign offer_late  = started(offer_sf, offer_start, in_sf[SfTagW-1:0], beat_start);
   assign rec_late    = offer_valid ? offer_late : held_late;
@@ -290,11 +282,25 @@ module oc_demod_plan_list
   // ---------------------------------------------------------------------------
   // Beat handling
   // ---------------------------------------------------------------------------
-  logic       take_beat;   // the presented beat is taken (tready)
-  logic       hdr_ok;      // the header passes and is taken into a bank
-  logic       rec_store;   // the record is taken at its slot
-  logic       late_push;
-  logic [1:0] errors;
+  // A record goes into the word of in_wp, or rewrites the word below it when
+  // it is the odd slot of a pair whose even slot this list has just written.
+  // That rewrite keeps the even entry from in_low_entry, which is empty
+  // unless the last write was a record at that even slot.
+  logic              take_beat;   // the presented beat is taken (tready)
+  logic              hdr_ok;      // the header passes and is taken into a bank
+  logic              rec_store;   // the record is taken at its slot
+  logic              rec_write;   // the record's word is written this cycle
+  logic              late_push;
+  logic [       1:0] errors;
+  logic              rec_below;
+  logic              rec_odd;
+  logic [EntryW-1:0] rec_entry;
+  logic              advance;
+
+  assign rec_below = PlaceW'(beat_start) < in_wp_start;
+  assign rec_odd   = (beat_start & (StartW'(1) << in_class)) != '0;
+  assign rec_entry = rec_late ? '0 : {1'b1, beat_tid, beat_modcod};
+  assign rec_write = !(rec_late && late_valid);
 
   always_comb begin
     take_beat = 1'b0;
@@ -302,7 +308,7 @@ module oc_demod_plan_list
     rec_store = 1'b0;
     late_push = 1'b0;
     errors    = '0;
-    wr_req    = 1'b0;
+    wr_en     = 1'b0;
     wr_data   = '0;
 
     case (state)
@@ -335,13 +341,17 @@ module oc_demod_plan_list
           end else if (rec_bad) begin
             take_beat = 1'b1;
             errors    = 2'(1) + 2'(count_fault);
-          end else if (in_wp_start != PlaceW'(beat_start)) begin
-            // Slots below the record are written empty first.
-            wr_req = 1'b1;
+          end else if (PlaceW'(beat_start) >= in_next_start) begin
+            // Pairs below the record's pair are written empty first.
+            wr_en = 1'b1;
           end else begin
-            wr_req  = !(rec_late && late_valid);
-            wr_data = rec_late ? '0 : {1'b1, beat_tid, beat_modcod};
-            if (wr_grant) begin
+            wr_en = rec_write;
+            if (rec_odd) begin
+              wr_data = {rec_entry, rec_below ? in_low_entry : EntryW'(0)};
+            end else begin
+              wr_data = {EntryW'(0), rec_entry};
+            end
+            if (rec_write) begin
               take_beat = 1'b1;
               rec_store = 1'b1;
               late_push = rec_late;
@@ -356,7 +366,7 @@ module oc_demod_plan_list
       end
 
       StFill: begin
-        wr_req = 1'b1;
+        wr_en = 1'b1;
       end
 
       default: ;
@@ -366,11 +376,12 @@ module oc_demod_plan_list
   logic [SlotW-1:0] wp_next;
   logic [SlotW-1:0] wp_after;
 
-  assign wp_next       = in_wp + 1'b1;
-  assign wp_after      = (wr_req && wr_grant) ? wp_next : in_wp;
+  assign advance       = wr_en && !(rec_store && rec_below);
+  assign wp_next       = in_wp + SlotW'(2);
+  assign wp_after      = advance ? wp_next : in_wp;
   assign s_list_tready = rst_n && take_beat;
   assign wr_bank       = in_bank;
-  assign wr_addr       = in_base + TableAddrW'(in_wp);
+  assign wr_addr       = (rec_store && rec_below) ? in_word - 1'b1 : in_word;
 
   // Header outputs: the taken list's bank and carrier state
   assign hdr_take      = rst_n && s_list_tvalid && hdr_ok;
@@ -397,15 +408,27 @@ module oc_demod_plan_list
       in_mc         <= 1'b0;
       in_carrier    <= '0;
       in_class      <= '0;
-      in_base       <= '0;
       in_slots      <= '0;
       in_wp         <= '0;
+      in_word       <= '0;
       in_wp_start   <= '0;
+      in_next_start <= '0;
+      in_low_entry  <= '0;
       in_count      <= '0;
       in_seen       <= '0;
       in_prev_valid <= 1'b0;
       in_prev_start <= '0;
     end else begin
+      if (advance) begin
+        in_wp         <= wp_next;
+        in_word       <= in_word + 1'b1;
+        in_wp_start   <= in_next_start;
+        in_next_start <= in_next_start + (PlaceW'(2) << in_class);
+      end
+      if (wr_en) begin
+        in_low_entry <= (rec_store && !rec_odd) ? rec_entry : '0;
+      end
+
       case (state)
         StIdle: begin
           if (s_list_tvalid && take_beat) begin
@@ -416,10 +439,12 @@ module oc_demod_plan_list
               in_mc         <= hdr_mc;
               in_carrier    <= s_list_tdest;
               in_class      <= beat_class;
-              in_base       <= hdr_base;
               in_slots      <= hdr_slots;
               in_wp         <= '0;
+              in_word       <= hdr_base[TableAddrW-1:1];
               in_wp_start   <= '0;
+              in_next_start <= PlaceW'(2) << beat_class;
+              in_low_entry  <= '0;
               in_count      <= beat_records;
               in_seen       <= '0;
               in_prev_valid <= 1'b0;
@@ -441,10 +466,6 @@ module oc_demod_plan_list
         end
 
         StRecords: begin
-          if (wr_req && wr_grant) begin
-            in_wp       <= wp_next;
-            in_wp_start <= PlaceW'(wp_next) << in_class;
-          end
           if (s_list_tvalid && take_beat) begin
             if (rec_kind_ok) begin
               in_seen <= seen_next;
@@ -454,7 +475,7 @@ module oc_demod_plan_list
               in_prev_start <= beat_start;
             end
             if (s_list_tlast) begin
-              // No fill cycle when the last slot is already written
+              // No fill cycle when the last pair is already written
               state <= (wp_after == in_slots) ? StIdle : StFill;
             end else if (!rec_kind_ok || (seen_next == in_count)) begin
               state <= StDrop;
@@ -469,12 +490,8 @@ module oc_demod_plan_list
         end
 
         StFill: begin
-          if (wr_req && wr_grant) begin
-            in_wp       <= wp_next;
-            in_wp_start <= PlaceW'(wp_next) << in_class;
-            if (wp_next == in_slots) begin
-              state <= StIdle;
-            end
+          if (wp_next == in_slots) begin
+            state <= StIdle;
           end
         end
 

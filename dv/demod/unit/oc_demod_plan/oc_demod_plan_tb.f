@@ -7,8 +7,9 @@ rtl/demod/oc_demod_ref_if.sv
 rtl/demod/oc_demod_event_if.sv
 rtl/oc_fifo.sv
 rtl/oc_ram_pkg.sv
-rtl/oc_ram_1rw.sv
-rtl/oc_ram_1rw_tiled.sv
+rtl/oc_ram_1r1w.sv
+rtl/oc_ram_1r1w_tiled.sv
+rtl/oc_ram_1r1w_mask.sv
 rtl/oc_axil_write.sv
 rtl/oc_axil_read.sv
 rtl/demod/oc_demod_regs.sv

@@ -268,8 +268,9 @@ module oc_demod_plan_tb;
       taken_at[int'(tdata[24:16]) / 8] = cycle;
     end
     // The testbench stands for the ingest, which offers a lookup from the
-    // cycle after the window's first beat: a record taken from the first
-    // cycle of the offer on comes after the window start.
+    // cycle after the window's first beat. The window start counts from the
+    // cycle after the first cycle of the offer: a record taken in that first
+    // cycle is still found, one taken later is LATE.
     if (rst_n && lookup.req_valid && lookup.req_carrier == 6'd5
         && looked_at[int'(lookup.req_slot)] == 0) begin
       looked_at[int'(lookup.req_slot)] = cycle;
@@ -307,7 +308,7 @@ module oc_demod_plan_tb;
     wait_cycles(50);
     late = 0;
     for (int k = 0; k < ConcSlots; k++) begin
-      if (looked_at[k] <= taken_at[k]) begin
+      if (looked_at[k] < taken_at[k]) begin
         late++;
         check(!hits[k], $sformatf("slot %0d looked up before its record: no hit", k));
         expect_side(5, burst_of(500 + k, 50, 8 * k, k % 16, 3, 3, 0, StatusLate),
@@ -320,7 +321,7 @@ module oc_demod_plan_tb;
     check(side_q.size() == 0, "no other side burst in the concurrent case");
     edge_cases = 0;
     for (int k = 0; k < ConcSlots; k++) begin
-      if (taken_at[k] - looked_at[k] inside {-1, 0}) edge_cases++;
+      if (taken_at[k] - looked_at[k] inside {0, 1}) edge_cases++;
     end
     $display("concurrent case: %0d of %0d records LATE, %0d taken within a cycle of the offer",
              late, ConcSlots, edge_cases);
@@ -332,9 +333,10 @@ module oc_demod_plan_tb;
   // Twelve class-0 carriers, one of class 1, one of class 2 and one of class
   // 5 hold 3,840 + 160 + 80 + 10 = 4,090 slots, a record in each. A further
   // class-5 list would need 4,100 slots and is dropped (6.2). tready stays
-  // high for lists without empty slots and is low for at most 320 / 2^class
-  // cycles for a list with them. The close sends all 4,090 records as GAP and
-  // frees the bank within 4,400 cycles (5.2, 6.2).
+  // high for lists without empty slots. Empty slots are written a pair per
+  // cycle, so a list with them holds tready low for at most 160 / 2^class
+  // cycles, half the bound of 6.2. The close sends all 4,090 records as GAP
+  // and frees the bank within 4,400 cycles (5.2, 6.2).
   int     stalls;
   bit     count_stalls;
 
@@ -385,7 +387,7 @@ module oc_demod_plan_tb;
     send(record(5001, 319, 1), 0, 1'b1);
     idle();
     count_stalls = 1'b0;
-    check(stalls <= 320, $sformatf("tready low %0d cycles for one class-0 list", stalls));
+    check(stalls <= 160, $sformatf("tready low %0d cycles for one class-0 list", stalls));
 
     wait_cycles(10);
     set_cur(61);
@@ -437,6 +439,429 @@ module oc_demod_plan_tb;
     do_lookup(70, 0, 1, drop_hit, drop_burst);
     check(drop_hit && drop_burst == burst_of(710, 70, 32, 2, 0, 5, 0, StatusOk),
           "lookup of slot 1 hits tid 710");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lookup streams
+  // ---------------------------------------------------------------------------
+  // One request per cycle, each held while req_ready is low. The answers are
+  // collected in request order, and the cycles of the takes are kept.
+  typedef struct {
+    int sf;
+    int carrier;
+    int slot;
+  } request_t;
+
+  bit      stream_hits[$];
+  burst_t  stream_bursts[$];
+  longint  stream_takes[$];
+  int      stream_waits;
+
+  task automatic lookup_stream(input request_t requests[$]);
+    stream_hits.delete();
+    stream_bursts.delete();
+    stream_takes.delete();
+    stream_waits = 0;
+    fork
+      begin
+        foreach (requests[i]) begin
+          @(negedge clk);
+          lookup.req_valid   = 1'b1;
+          lookup.req_sf      = SfTagW'(requests[i].sf);
+          lookup.req_carrier = CarrierW'(requests[i].carrier);
+          lookup.req_slot    = SlotW'(requests[i].slot);
+          @(posedge clk);
+          while (!lookup.req_ready) begin
+            stream_waits++;
+            @(posedge clk);
+          end
+          stream_takes.push_back(cycle);
+        end
+        @(negedge clk);
+        lookup.req_valid = 1'b0;
+      end
+      begin
+        while (stream_hits.size() < requests.size()) begin
+          @(posedge clk);
+          if (lookup.rsp_valid) begin
+            stream_hits.push_back(lookup.rsp_hit);
+            stream_bursts.push_back(lookup.rsp_burst);
+          end
+        end
+      end
+    join
+  endtask
+
+  function automatic request_t request(input int sf, input int carrier, input int slot);
+    return '{sf: sf, carrier: carrier, slot: slot};
+  endfunction
+
+  // A class-0 list of epoch 3 (or as given) with a record at each given slot,
+  // tid from first_tid up and modcod tid mod 16
+  task automatic send_slots(input int sf, input int carrier, input int slots[$],
+                            input int first_tid, input int epoch = 3);
+    int tids[$];
+    int modcods[$];
+    foreach (slots[i]) begin
+      tids.push_back(first_tid + i);
+      modcods.push_back((first_tid + i) % 16);
+    end
+    send_list(sf, epoch, 0, carrier, slots.size(), tids, slots, modcods);
+  endtask
+
+  function automatic burst_t found(input int tid, input int sf, input int slot);
+    return burst_of(tid, sf, slot, tid % 16, 3, 0, 0, StatusOk);
+  endfunction
+
+  function automatic burst_t gap(input int tid, input int sf, input int slot);
+    return burst_of(tid, sf, slot, tid % 16, 3, 0, 0, StatusGap);
+  endfunction
+
+  task automatic check_stream(input bit want_hits[$], input burst_t want_bursts[$],
+                              input string what);
+    check(stream_hits.size() == want_hits.size(),
+          $sformatf("%s: %0d answers, want %0d", what, stream_hits.size(), want_hits.size()));
+    foreach (want_hits[i]) begin
+      if (i < stream_hits.size()) begin
+        check(stream_hits[i] == want_hits[i] && stream_bursts[i] == want_bursts[i],
+              $sformatf("%s: answer %0d hit %0d tid %0d start %0d status %0d, want hit %0d tid %0d start %0d status %0d",
+                        what, i, stream_hits[i], stream_bursts[i].tid, stream_bursts[i].start,
+                        stream_bursts[i].status, want_hits[i], want_bursts[i].tid,
+                        want_bursts[i].start, want_bursts[i].status));
+      end
+    end
+  endtask
+
+  // Moves cur on and waits for the closed bank's MODCOD reference to come
+  // back, which marks the end of its sweep.
+  task automatic close_sf(input int next_sf, input int gaps);
+    int released;
+    int waited;
+    released = releases[0] + releases[1];
+    waited   = 0;
+    set_cur(next_sf);
+    while (releases[0] + releases[1] == released && waited < 6000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 6000, $sformatf("superframe %0d closed", next_sf - 1));
+    wait_side(gaps, 100);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lookups in consecutive cycles
+  // ---------------------------------------------------------------------------
+  // Fifteen requests of three carriers, one a cycle, with a repeated start of
+  // slot 5 and of slot 11 and a carrier without a list. Every request is
+  // taken in the cycle it is offered. At the close nothing is sent, because
+  // every record was looked up: those of carrier 2 are skipped by their
+  // marks, since its first slot not looked up stays at 0.
+  task automatic stream_case();
+    request_t requests[$];
+    bit       want_hits[$];
+    burst_t   want_bursts[$];
+    int       slots_c1[$];
+
+    send_slots(80, 0, '{0, 1, 2, 3, 5, 8}, 1000);
+    // Class 1: starts 0, 2 and 14 are slots 0, 1 and 7.
+    send_list(80, 3, 1, 1, 3, '{1010, 1011, 1012}, '{0, 2, 14}, '{2, 3, 4});
+    send_slots(80, 2, '{10, 11}, 1020);
+    wait_cycles(400);
+
+    requests = '{request(80, 0, 0), request(80, 0, 1), request(80, 1, 0), request(80, 0, 2),
+                 request(80, 1, 1), request(80, 0, 3), request(80, 0, 4), request(80, 0, 5),
+                 request(80, 2, 10), request(80, 2, 11), request(80, 0, 5), request(80, 0, 8),
+                 request(80, 1, 7), request(80, 2, 11), request(80, 3, 0)};
+    want_hits = '{1, 1, 1, 1, 1, 1, 0, 1, 1, 1, 0, 1, 1, 0, 0};
+    want_bursts = '{found(1000, 80, 0), found(1001, 80, 1),
+                    burst_of(1010, 80, 0, 2, 3, 1, 0, StatusOk), found(1002, 80, 2),
+                    burst_of(1011, 80, 2, 3, 3, 1, 0, StatusOk), found(1003, 80, 3), '0,
+                    found(1004, 80, 5), found(1020, 80, 10), found(1021, 80, 11), '0,
+                    found(1005, 80, 8), burst_of(1012, 80, 14, 4, 3, 1, 0, StatusOk), '0, '0};
+    lookup_stream(requests);
+    check(stream_waits == 0, $sformatf("consecutive lookups waited %0d cycles", stream_waits));
+    check(stream_takes[$] - stream_takes[0] == requests.size() - 1,
+          $sformatf("%0d requests taken over %0d cycles", requests.size(),
+                    stream_takes[$] - stream_takes[0] + 1));
+    check_stream(want_hits, want_bursts, "consecutive lookups");
+
+    close_sf(81, 0);
+    check(side_q.size() == 0, "no GAP after every record was looked up");
+    side_q.delete();
+
+    // NO_EPOCH records looked up one a cycle while the side output takes a
+    // burst a cycle: no request waits. Then with the side output stalling
+    // one cycle in three, requests wait and every burst still leaves.
+    slots_c1.delete();
+    for (int k = 0; k < 30; k++) slots_c1.push_back(k);
+    send_slots(82, 0, slots_c1[0:11], 1100, 200);
+    send_slots(82, 1, slots_c1, 1150, 200);
+    wait_cycles(400);
+    requests.delete();
+    for (int k = 0; k < 12; k++) requests.push_back(request(82, 0, k));
+    lookup_stream(requests);
+    check(stream_waits == 0, $sformatf("NO_EPOCH lookups waited %0d cycles with the side output ready",
+                                       stream_waits));
+    check(stream_hits.size() == 12 && !(1'b1 inside {stream_hits}), "NO_EPOCH lookups answer no hit");
+    wait_side(12, 100);
+    check(side_q.size() == 12, $sformatf("%0d NO_EPOCH side bursts, want 12", side_q.size()));
+    for (int k = 0; k < 12; k++) begin
+      expect_side(0, burst_of(1100 + k, 82, k, (1100 + k) % 16, 200, 0, 0, StatusNoEpoch),
+                  $sformatf("NO_EPOCH burst of slot %0d", k));
+    end
+
+    side_stalls = 1'b1;
+    requests.delete();
+    for (int k = 0; k < 30; k++) requests.push_back(request(82, 1, k));
+    lookup_stream(requests);
+    wait_side(30, 200);
+    side_stalls = 1'b0;
+    check(stream_waits > 0, "NO_EPOCH lookups wait while the side output stalls");
+    check(side_q.size() == 30, $sformatf("%0d NO_EPOCH side bursts with stalls, want 30",
+                                         side_q.size()));
+    for (int k = 0; k < 30; k++) begin
+      expect_side(1, burst_of(1150 + k, 82, k, (1150 + k) % 16, 200, 0, 0, StatusNoEpoch),
+                  $sformatf("NO_EPOCH burst of slot %0d with stalls", k));
+    end
+    $display("lookup streams: NO_EPOCH lookups waited %0d cycles while the side output stalled",
+             stream_waits);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pairs
+  // ---------------------------------------------------------------------------
+  // The record of an odd slot rewrites its pair with the record of the even
+  // slot before it. Carrier 4 looks up only its odd slots, so its even
+  // records leave with GAP; carrier 5 looks up both slots of a pair.
+  task automatic pair_case();
+    send_slots(95, 4, '{6, 7, 10, 13, 14}, 600);
+    send_slots(95, 5, '{6, 7}, 650);
+    wait_cycles(400);
+    lookup_stream('{request(95, 4, 7), request(95, 4, 13), request(95, 5, 6), request(95, 5, 7)});
+    check_stream('{1, 1, 1, 1}, '{found(601, 95, 7), found(603, 95, 13), found(650, 95, 6),
+                                  found(651, 95, 7)}, "pairs");
+    close_sf(96, 3);
+    expect_side(4, gap(600, 95, 6), "GAP of the even slot 6 under a looked-up odd slot");
+    expect_side(4, gap(602, 95, 10), "GAP of slot 10");
+    expect_side(4, gap(604, 95, 14), "GAP of slot 14");
+    check(side_q.size() == 0, "no other GAP of the pairs");
+    side_q.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LATE second slot of a pair
+  // ---------------------------------------------------------------------------
+  // Carrier 6 takes the record of slot 20, which writes the pair 20 and 21.
+  // A window start at slot 21 then reads it written and empty, and the
+  // record of slot 21 that follows is LATE. Carrier 7 is looked up at slot 21
+  // before its list has written that far, and its record is LATE too. Slot
+  // 20 of carrier 6 and slot 10 of carrier 7 were never looked up and leave
+  // with GAP; slot 30 of carrier 6 was found.
+  task automatic late_pair_case();
+    bit     found_hit;
+    burst_t found_burst;
+    send(header(90, 3, 0, 3), 6, 1'b0);
+    send(record(620, 20, 620 % 16), 6, 1'b0);
+    idle();
+    wait_cycles(10);
+    do_lookup(90, 6, 21, found_hit, found_burst);
+    check(!found_hit && found_burst == '0, "slot 21 after the record of slot 20: no record");
+    send(record(621, 21, 621 % 16), 6, 1'b0);
+    send(record(630, 30, 630 % 16), 6, 1'b1);
+    idle();
+
+    send(header(90, 3, 0, 2), 7, 1'b0);
+    send(record(700, 10, 700 % 16), 7, 1'b0);
+    idle();
+    wait_cycles(10);
+    do_lookup(90, 7, 21, found_hit, found_burst);
+    check(!found_hit && found_burst == '0, "slot 21 beyond the written slots: no record");
+    send(record(721, 21, 721 % 16), 7, 1'b1);
+    idle();
+    wait_cycles(400);
+
+    do_lookup(90, 6, 30, found_hit, found_burst);
+    check(found_hit && found_burst == found(630, 90, 30), "slot 30 after the LATE record: found");
+    wait_side(2, 100);
+    expect_side(6, burst_of(621, 90, 21, 621 % 16, 3, 0, 0, StatusLate), "LATE record of slot 21");
+    expect_side(7, burst_of(721, 90, 21, 721 % 16, 3, 0, 0, StatusLate),
+                "LATE record of an unwritten slot 21");
+    close_sf(91, 2);
+    expect_side(6, gap(620, 90, 20), "GAP of slot 20 beside the LATE slot");
+    expect_side(7, gap(700, 90, 10), "GAP of slot 10 of carrier 7");
+    check(side_q.size() == 0, "no other found_burst of the LATE pairs");
+    side_q.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Repeated start, skipped and looked-up slots, marks across bank reuse
+  // ---------------------------------------------------------------------------
+  // Superframe 100: carriers 0 and 1 with records at slots 0 to 9, all found,
+  // slot 4 of carrier 1 looked up twice, so nothing leaves at the close.
+  // Superframe 102 takes the freed bank again with the same slots: carrier 0
+  // is looked up at slots 0, 1, 2, 4 and 5 only, so its first slot not
+  // looked up stops at 3 and the sweep skips 4 and 5 by their marks;
+  // carrier 1 is not looked up at all, and the marks of superframe 100 must
+  // not hold any of its records back.
+  task automatic reuse_case();
+    int       ten[$];
+    request_t requests[$];
+    bit       want_hits[$];
+    burst_t   want_bursts[$];
+
+    for (int k = 0; k < 10; k++) ten.push_back(k);
+    send_slots(100, 0, ten, 1300);
+    send_slots(100, 1, ten, 1350);
+    wait_cycles(400);
+    for (int k = 0; k < 10; k++) begin
+      requests.push_back(request(100, 0, k));
+      want_hits.push_back(1'b1);
+      want_bursts.push_back(found(1300 + k, 100, k));
+    end
+    for (int k = 0; k < 10; k++) begin
+      requests.push_back(request(100, 1, k));
+      want_hits.push_back(1'b1);
+      want_bursts.push_back(found(1350 + k, 100, k));
+      if (k == 4) begin
+        requests.push_back(request(100, 1, k));
+        want_hits.push_back(1'b0);
+        want_bursts.push_back('0);
+      end
+    end
+    lookup_stream(requests);
+    check_stream(want_hits, want_bursts, "superframe 100");
+    close_sf(101, 0);
+    check(side_q.size() == 0, "no GAP from superframe 100");
+    check(dut.bank_used == '0, "superframe 100 freed");
+
+    send_slots(102, 0, ten, 1400);
+    send_slots(102, 1, ten, 1450);
+    wait_cycles(400);
+    check(dut.bank_used == 18'd1 && dut.bank_tag[0] == 8'd102,
+          "superframe 102 takes the bank of superframe 100");
+    requests.delete();
+    want_hits.delete();
+    want_bursts.delete();
+    foreach (ten[k]) begin
+      if (k inside {0, 1, 2, 4, 5}) begin
+        requests.push_back(request(102, 0, k));
+        want_hits.push_back(1'b1);
+        want_bursts.push_back(found(1400 + k, 102, k));
+      end
+    end
+    lookup_stream(requests);
+    check_stream(want_hits, want_bursts, "superframe 102");
+    close_sf(103, 15);
+    foreach (ten[k]) begin
+      if (!(k inside {0, 1, 2, 4, 5})) begin
+        expect_side(0, gap(1400 + k, 102, k), $sformatf("GAP of skipped slot %0d", k));
+      end
+    end
+    foreach (ten[k]) begin
+      expect_side(1, gap(1450 + k, 102, k), $sformatf("GAP of slot %0d after bank reuse", k));
+    end
+    check(side_q.size() == 0, "no other GAP from superframe 102");
+    side_q.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lookup beside the rewrite of its pair
+  // ---------------------------------------------------------------------------
+  // A lookup of slot 40 is taken in cycle t and the record of slot 41 d
+  // cycles later, for d from 0 to 4. At d = 2 the rewrite of the pair meets
+  // the lookup's read of the same word. Both records are found.
+  task automatic collide_case();
+    for (int d = 0; d < 5; d++) begin
+      bit     even_hit;
+      burst_t even_burst;
+      send(header(130, 3, 0, 2), 10 + d, 1'b0);
+      send(record(1600 + 2 * d, 40, (1600 + 2 * d) % 16), 10 + d, 1'b0);
+      idle();
+      wait_cycles(5);
+      fork
+        do_lookup(130, 10 + d, 40, even_hit, even_burst);
+        begin
+          repeat (d) @(negedge clk);
+          send(record(1601 + 2 * d, 41, (1601 + 2 * d) % 16), 10 + d, 1'b1);
+          idle();
+        end
+      join
+      check(even_hit && even_burst == found(1600 + 2 * d, 130, 40),
+            $sformatf("slot 40 found with the record of slot 41 %0d cycles after it", d));
+      wait_cycles(400);
+      do_lookup(130, 10 + d, 41, even_hit, even_burst);
+      check(even_hit && even_burst == found(1601 + 2 * d, 130, 41),
+            $sformatf("slot 41 found, its record %0d cycles after the lookup of slot 40", d));
+    end
+    check(side_q.size() == 0, "no LATE record beside the pair rewrites");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record taken beside the first cycle of its lookup's offer
+  // ---------------------------------------------------------------------------
+  // The record of slot 10 is taken d cycles after the lookup of slot 10 is
+  // first offered, for d from -2 to 2. It is found up to d = 0 and LATE from
+  // d = 1 on.
+  task automatic offer_edge_case();
+    for (int d = -2; d <= 2; d++) begin
+      bit     edge_hit;
+      burst_t edge_burst;
+      int     carrier;
+      carrier = 22 + d;
+      send(header(140, 3, 0, 2), carrier, 1'b0);
+      send(record(1700 + 2 * (d + 2), 8, (1700 + 2 * (d + 2)) % 16), carrier, 1'b0);
+      idle();
+      wait_cycles(5);
+      fork
+        begin
+          repeat (2) @(negedge clk);
+          do_lookup(140, carrier, 10, edge_hit, edge_burst);
+        end
+        begin
+          repeat (2 + d) @(negedge clk);
+          send(record(1701 + 2 * (d + 2), 10, (1701 + 2 * (d + 2)) % 16), carrier, 1'b1);
+          idle();
+        end
+      join
+      wait_cycles(400);
+      if (d <= 0) begin
+        check(edge_hit && edge_burst == found(1701 + 2 * (d + 2), 140, 10),
+              $sformatf("record taken %0d cycles after the first offer: found", d));
+      end else begin
+        check(!edge_hit && edge_burst == '0,
+              $sformatf("record taken %0d cycles after the first offer: not found", d));
+        expect_side(carrier, burst_of(1701 + 2 * (d + 2), 140, 10, (1701 + 2 * (d + 2)) % 16, 3,
+                                      0, 0, StatusLate),
+                    $sformatf("record taken %0d cycles after the first offer: LATE", d));
+      end
+    end
+    check(side_q.size() == 0, "no other side burst at the offer edge");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // List TREADY against lookups of its bank
+  // ---------------------------------------------------------------------------
+  // While a lookup of the bank comes every cycle, a class-0 list with records
+  // at slots 0 and 319 writes its 318 empty slots in 159 pairs.
+  task automatic busy_bank_case();
+    request_t requests[$];
+    send_slots(120, 0, '{0}, 1500);
+    wait_cycles(400);
+    for (int k = 0; k < 300; k++) requests.push_back(request(120, 0, k));
+    stalls = 0;
+    fork
+      lookup_stream(requests);
+      begin
+        wait_cycles(20);
+        count_stalls = 1'b1;
+        send_slots(120, 1, '{0, 319}, 1501);
+        count_stalls = 1'b0;
+      end
+    join
+    check(stream_waits == 0, "lookups of the bank never wait for the list");
+    check(stalls <= 160, $sformatf("tready low %0d cycles with a lookup every cycle", stalls));
+    $display("busy bank: class-0 list with 318 empty slots held %0d cycles beside 300 lookups",
+             stalls);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -617,8 +1042,8 @@ module oc_demod_plan_tb;
     // -------------------------------------------------------------------------
     // Carrier 5, class 3: 40 slots, a record at every slot. A record taken
     // after the window start of its slot is LATE; one taken before it is
-    // found by the lookup (5.3). The window starts in the cycle before the
-    // lookup is first offered. Both sides run with random gaps, and the
+    // found by the lookup (5.3). The window start counts from the cycle after
+    // its lookup is first offered. Both sides run with random gaps, and the
     // expectation follows from the cycles in which each was taken.
     reset_dut();
     side_q.delete();
@@ -632,6 +1057,40 @@ module oc_demod_plan_tb;
     reset_dut();
     side_q.delete();
     full_bank_case();
+
+    // -------------------------------------------------------------------------
+    // Lookups one a cycle, pairs, LATE pairs, bank reuse and a busy bank
+    // -------------------------------------------------------------------------
+    settings.bank_first[0] = 8'd0;
+    settings.bank_first[1] = 8'd5;
+    reset_dut();
+    side_q.delete();
+    set_cur(80);
+    stream_case();
+
+    reset_dut();
+    set_cur(95);
+    pair_case();
+
+    reset_dut();
+    set_cur(90);
+    late_pair_case();
+
+    reset_dut();
+    set_cur(100);
+    reuse_case();
+
+    reset_dut();
+    set_cur(120);
+    busy_bank_case();
+
+    reset_dut();
+    set_cur(130);
+    collide_case();
+
+    reset_dut();
+    set_cur(140);
+    offer_edge_case();
 
     // -------------------------------------------------------------------------
     // Every beat up to TLAST goes with a refused header

@@ -38,5 +38,6 @@ package oc_demod_tb_pkg;
   `include "oc_demod_tests_rate.svh"
   `include "oc_demod_tests_table.svh"
   `include "oc_demod_tests_jitter.svh"
+  `include "oc_demod_tests_review4.svh"
   `include "oc_demod_test_select.svh"
 endpackage

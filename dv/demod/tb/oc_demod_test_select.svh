@@ -305,6 +305,22 @@ task automatic run_test(oc_demod_env env);
       oc_demod_test_jitter_mix t = new(env);
       test = t;
     end
+    "review4_repeat": begin
+      oc_demod_test_review4_repeat t = new(env);
+      test = t;
+    end
+    "review4_late_pair": begin
+      oc_demod_test_review4_late_pair t = new(env);
+      test = t;
+    end
+    "review4_partner": begin
+      oc_demod_test_review4_partner t = new(env);
+      test = t;
+    end
+    "review4_collide": begin
+      oc_demod_test_review4_collide t = new(env);
+      test = t;
+    end
     default: begin
       $display("FAIL %s: no such test", name);
       $fatal(1, "unknown test");

@@ -36,8 +36,8 @@ Unit            State                                            Job
 =============== ================================================ ==========================================================
 oc_demod_regs   Registers, two MODCOD banks with first-epoch     AXI4-Lite slave, bank refusal while referenced, counters,
                 tags and reference counts, counters              interrupt
-oc_demod_plan   Burst table of 18 superframe banks, list state   List intake and checks, slot store, lookups, LATE and
-                per bank and carrier                             NO_EPOCH bursts, bank close with its sweep
+oc_demod_plan   Burst table of 18 superframe banks, looked-up    List intake and checks, slot store, lookups, LATE and
+                marks, list state per bank and carrier           NO_EPOCH bursts, bank close with its sweep
 oc_demod_ingest Open windows and list heads of 64 carriers,      TUSER checks, window start with W latched, ring writes,
                 window pool, UW-region queue                     gaps, overruns, class-priority region queue
 oc_demod_ring   Sample rings, 64 carriers by 128 beats           One write per cycle, a read port per bank, the UW engine
@@ -76,18 +76,79 @@ oc_demod_stream_if      track, demap, out    Header, estimate, symbol or LLR, an
 
 The plan unit takes each list into the bank of its superframe. Banks are
 taken from a free pool and tagged with the superframe, so no division by the
-bank count is needed. Records are written at base plus start over 2^class,
-and the slots of a carrier that hold no record are written empty in the same
-pass, so a bank never shows a record of an earlier superframe. Each bank is
-one single-port macro, and list writes, lookups and the close sweep are
-arbitrated on it with lookups first. Lists of different superframes use
-different macros and do not meet.
+bank count is needed. A carrier's slots sit at base plus start over 2^class.
+Every class has an even number of slots, so every base is even and the two
+slots of a table word always belong to one carrier.
+
+Each bank is a two-port array of 2,048 words of 36 bits, each word holding
+an even slot and the odd slot after it, built from 16 register files of
+128 x 64. Only the list writer writes it, one word a cycle. Lookups read
+open banks and the close sweep reads closing ones; a bank is not swept while
+a list is written into it or a lookup of it is in flight, so the two readers
+never meet on one bank, and no reader ever waits for the writer.
+
+The list writer writes empty slots a pair a cycle, so the empty slots of a
+list hold ``s_list_tready`` low for at most 160 / 2^class cycles, whatever
+the lookups do. A record is written with the other entry of its pair: the
+record of the even slot when this list has just written that slot, empty
+otherwise. The write pointer therefore moves to the end of the pair, and the
+odd slot of a pair whose even slot holds a record reads as written and empty
+until its own record rewrites the pair. A LATE record is written as an empty
+entry. A write reaches the table one cycle after its beat is taken, and a
+lookup that reads the word being written takes the written word, so nothing
+depends on what the macro returns on a collision.
+
+A record is LATE when its carrier's last window start looked up lies at its
+slot or later in the list's superframe, or in a later superframe, or when a
+request of its carrier for such a slot was on offer in the cycle before. A
+window start therefore counts from the cycle after its lookup is first
+offered, and a record taken in the first cycle of the offer is written
+before the lookup reads the table and is found.
+
+A lookup does not write the table. Whether a slot was looked up is kept in
+a second array per bank, the looked-up marks: 64 words of 64 bits, one bit
+per slot, in one two-port 64 x 64 register file with a bit write mask. A
+valid bit per marks word, in flops, says whether the word was written since
+the bank was last freed; a word without it reads as zero. The first mark of
+a word writes the whole word, every later one its own bit. No array is
+cleared at reset or when a bank is freed, so a bank is usable in the first
+cycle after reset.
+
+The plan unit takes a lookup request every cycle. The stages of a request
+taken in cycle t are listed below.
+
+======= ===================================================================
+Cycle   Step
+======= ===================================================================
+t       Request taken; the carrier's last window start looked up is read
+t + 1   Open bank of the superframe found; the slot compared with that start
+t + 2   Carrier's list state read; the slot's range and the write pointer
+        checked
+t + 3   Table word read; the slot's mark written
+t + 4   Entry taken from the word
+t + 5   Answer
+======= ===================================================================
+
+Lookups are answered in request order. A lookup can answer a record only
+when its slot comes after its carrier's last window start looked up in that
+superframe. A start at the same slot again (a skip after W was written lower
+can land on the new offset 16 - W of the slot just started) or behind it
+reads nothing and finds no record, because every record it could find was
+found by the earlier start or is LATE. Every other lookup of a slot in range
+of a present carrier sets the slot's mark, whether the slot is written yet
+or not. A record whose superframe has no MODCOD bank leaves as a NO_EPOCH
+burst through an eight-entry queue to the side output. A request is taken
+only while that queue has room for a burst from every lookup in flight, so
+lookups wait only while the side output holds NO_EPOCH bursts back.
 
 A bank closes by time. When the input superframe moves past a bank's
-superframe, the unit walks every present carrier of that bank from the first
-slot not yet looked up to its last slot and sends every record found there to
-the output as a GAP burst. The bank is then freed, and the MODCOD reference
-that its superframe took is given back.
+superframe, the unit walks every present carrier of that bank from the
+first slot not yet looked up to its last slot, one slot a cycle; the first
+slot not looked up moves on only while lookups of the carrier come slot
+after slot. Each read takes the entry and its mark, and every record whose
+mark is clear leaves as a GAP burst. The bank is then freed, the valid bits
+of its marks are cleared, and the MODCOD reference that its superframe took
+is given back.
 
 3.2 Windows and Rings
 ---------------------
@@ -233,7 +294,10 @@ The arrays of the block are listed below.
 =============== ======== =============================== ==================================
 Array           Owner    Size                            Ports
 =============== ======== =============================== ==================================
-Burst table     plan     18 banks of 4,096 x 18 bits     One access per cycle per bank
+Burst table     plan     18 banks of 2,048 x 36 bits     1R1W: lists write, lookups and the
+                                                         sweep read
+Looked-up marks plan     18 banks of 64 x 64 bits, and   1R1W with a bit write mask: lookups
+                         64 valid flops per bank         write, the sweep reads
 Sample rings    ring     64 banks of 128 x 48 bits       One write and one read per bank
 Estimates       uw       64 entries                      Written by the engine only
 Symbol state    track    64 entries                      1R1W with forwarding
@@ -256,6 +320,9 @@ The budget of each shared resource is listed below.
 Item                            Figure
 =============================== =====================================================
 Input                           At most 0.512 beats per cycle, one at peak
+Lookups                         One per cycle against at most one window start per
+                                cycle, answered six cycles after the start beat
+Table writes                    One word (two slots) per cycle, never shared with reads
 UW engine                       About 2W + 64 beats at two per cycle, 40 cycles at W = 8
 Ring reads                      Pipeline at most 0.512 per cycle, UW engine about 0.04
 Symbol pipeline                 One symbol per cycle, less one cycle per header beat

@@ -554,9 +554,12 @@ module oc_demod_track_select
     end
   end
 
+  // A carrier leaves idle only at the take of an estimate, searched or not,
+  // and returns to it only when its trailer takes the window end
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      window.tail[c] = tail_q[c];
+      window.tail[c]    = tail_q[c];
+      window.holding[c] = state_q[c] != CarrierIdle;
     end
   end
 

@@ -8,7 +8,8 @@
 // found no UW). No count past a window's end is shown before that end, so in
 // the cycle of an end sent at a cut the count leaves out the beat that started
 // the next window. tail is the symbol pipeline's oldest unread beat per
-// carrier.
+// carrier, and holding marks the carriers with a burst in the pipeline, from
+// the take of its estimate to the take of its end.
 interface oc_demod_window_if;
   import oc_demod_pkg::*;
 
@@ -18,9 +19,10 @@ interface oc_demod_window_if;
   logic [CountW-1:0]   end_count;
   logic [StatusW-1:0]  end_status;
   logic [CountW-1:0]   tail[Carriers];
+  logic [Carriers-1:0] holding;
 
   modport ingest(output stored, output end_valid, output end_carrier, output end_count,
-                 output end_status, input tail);
+                 output end_status, input tail, input holding);
   modport pipeline(input stored, input end_valid, input end_carrier, input end_count,
-                   input end_status, output tail);
+                   input end_status, output tail, output holding);
 endinterface

@@ -26,6 +26,8 @@ bind oc_demod_track oc_demod_track_checker u_track_checker (
     .end_fill           (u_select.end_fill_q),
     .end_count          (u_select.end_count_q),
     .held               (u_select.held_q),
+    .holding            (window.holding),
+    .end_take           (u_select.end_pop),
     .ready              (estimate.ready),
     .take               (estimate.take),
     .take_carrier       (estimate.take_carrier),

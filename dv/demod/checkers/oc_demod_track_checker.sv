@@ -31,6 +31,8 @@ module oc_demod_track_checker
     input logic       [         1:0] end_fill           [Carriers],
     input logic       [  CountW-1:0] end_count          [Carriers][2],
     input logic       [Carriers-1:0] held,
+    input logic       [Carriers-1:0] holding,
+    input logic       [Carriers-1:0] end_take,
     // Takes and items
     input logic       [Carriers-1:0] ready,
     input logic                      take,
@@ -146,6 +148,45 @@ module oc_demod_track_checker
   a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> ready[take_carrier])
   else $error("carrier %0d taken without an estimate", $sampled(take_carrier));
+
+  // The ingest keeps a carrier's beats from the tail on only while the
+  // pipeline holds a burst of it: from the take of its estimate to the take
+  // of its window end
+  logic [Carriers-1:0] holding_before;
+  logic [Carriers-1:0] took_before;
+  logic [Carriers-1:0] ended_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holding_before <= '0;
+      took_before    <= '0;
+      ended_before   <= '0;
+    end else begin
+      holding_before <= holding;
+      took_before    <= take ? Carriers'(1) << take_carrier : '0;
+      ended_before   <= end_take;
+    end
+  end
+
+  a_read_holding :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> holding[ring_carrier])
+  else $error("carrier %0d ring read without a burst held", $sampled(ring_carrier));
+
+  for (genvar c = 0; c < Carriers; c++) begin : g_holding
+    a_holding_from_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        holding[c] != holding_before[c] |-> (holding[c] ? took_before[c] : ended_before[c]))
+    else $error("carrier %0d holding changes without a take or a window end", c);
+
+    a_take_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        took_before[c] |-> holding[c] && !holding_before[c])
+    else $error("carrier %0d estimate taken while a burst is held", c);
+
+    a_end_releases :
+    assert property (@(posedge clk) disable iff (!rst_n) ended_before[c] |-> !holding[c])
+    else $error("carrier %0d still holds a burst after its window end was taken", c);
+  end
 
   // ===========================================================================
   // Burst groups

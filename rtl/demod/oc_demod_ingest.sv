@@ -154,8 +154,8 @@ module oc_demod_ingest
   logic                free_valid;
   logic [  EntryW-1:0] free_entry;
   logic [Carriers-1:0] search_open;
-  logic [Carriers-1:0] busy;
-  logic [  CountW-1:0] region_base [Carriers];
+  logic [Carriers-1:0] needed;
+  logic [  CountW-1:0] needed_base [Carriers];
   logic                pop_free;
   logic [CarrierW-1:0] pop_carrier;
   logic [  EntryW-1:0] pop_entry;
@@ -204,15 +204,17 @@ module oc_demod_ingest
 
   // Whether each carrier's ring is full is worked out for all carriers, and
   // the beat's carrier picks its bit, so that no subtraction follows the
-  // carrier's state read. The region term takes the queued region's own base,
-  // because the carrier's newest window is a later one by then.
+  // carrier's state read. The ring holds the beats from the oldest one still
+  // needed to the newest stored. That count is taken from a register, a cycle
+  // old, so that the full test starts at flops. This only makes the test
+  // more careful, because the count never moves back.
+  logic [CountW-1:0] oldest[Carriers];
+
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      logic [CountW-1:0] behind_tail;
-      logic [CountW-1:0] behind_region;
-      behind_tail   = stored[c] - window.tail[c];
-      behind_region = stored[c] - region_base[c];
-      ring_full[c]  = (behind_tail >= RingFull) || (busy[c] && (behind_region >= RingFull));
+      logic [CountW-1:0] behind;
+      behind       = stored[c] - oldest[c];
+      ring_full[c] = behind >= RingFull;
     end
   end
 
@@ -294,6 +296,7 @@ module oc_demod_ingest
   logic [  SfTagW-1:0] lookup_sf     [Carriers];
   logic [   SlotW-1:0] lookup_slot   [Carriers];
   logic [  EntryW-1:0] lookup_entry  [Carriers];
+  logic [  CountW-1:0] lookup_base   [Carriers];
   logic [ LookupW-1:0] lookup_head;
   logic [ LookupW-1:0] lookup_issue;
   logic [ LookupW-1:0] lookup_tail;
@@ -328,6 +331,7 @@ module oc_demod_ingest
       lookup_sf[lookup_tail[CarrierW-1:0]]      <= beat_sf;
       lookup_slot[lookup_tail[CarrierW-1:0]]    <= beat_symbol[SymbolW-1:OffsetW];
       lookup_entry[lookup_tail[CarrierW-1:0]]   <= free_entry;
+      lookup_base[lookup_tail[CarrierW-1:0]]    <= beat_stored;
     end
   end
 
@@ -345,6 +349,7 @@ module oc_demod_ingest
   // verilator lint_on UNUSEDSIGNAL
   logic   [Carriers-1:0] answer_here;
   logic   [  EntryW-1:0] answer_entry;
+  logic   [  CountW-1:0] answer_base;
   burst_t                answer_burst;
   logic                  answer_keep;
   logic                  answer_drop;
@@ -363,6 +368,7 @@ module oc_demod_ingest
       answer_carrier <= lookup_carrier[head_index];
       answer_here    <= Carriers'(1) << lookup_carrier[head_index];
       answer_entry   <= lookup_entry[head_index];
+      answer_base    <= lookup_base[head_index];
       answer_burst   <= lookup.rsp_burst;
     end
   end
@@ -484,6 +490,70 @@ module oc_demod_ingest
   end
 
   // ---------------------------------------------------------------------------
+  // Oldest beat still needed
+  // ---------------------------------------------------------------------------
+  // asking:  the newest window waits for its lookup answer. Answers come in
+  //          start order, so every unanswered window is newer than every
+  //          answered one.
+  // pending: a count at or below the base of the oldest unanswered window
+  //
+  // A window end sent while later windows wait for answers sets pending to
+  // that end, where the next window starts. Without it, pending could still
+  // hold the base from that window's own answer after the pipeline has
+  // passed it, and the oldest count would move back.
+  logic [Carriers-1:0] asking;
+  logic [  CountW-1:0] pending[Carriers];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asking <= '0;
+    end else begin
+      for (int c = 0; c < Carriers; c++) begin
+        if (beat_valid && beat_here[c] && start) begin
+          asking[c] <= 1'b1;
+        end else if (answer_own[c]) begin
+          asking[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Carriers; c++) begin
+      if (beat_valid && beat_here[c] && start && (!asking[c] || answer_own[c])) begin
+        pending[c] <= stored[c];
+      end else if (answer_valid && answer_here[c] && !answer_own[c]) begin
+        pending[c] <= answer_base;
+      end else if (window.end_valid && (window.end_carrier == CarrierW'(c))) begin
+        pending[c] <= window.end_count;
+      end
+    end
+  end
+
+  // In order of age: the pipeline's tail while it holds a burst, the queued
+  // region or else the list's first window, the oldest unanswered window,
+  // and the stored count when the carrier needs no beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Carriers; c++) begin
+        oldest[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Carriers; c++) begin
+        if (window.holding[c]) begin
+          oldest[c] <= window.tail[c];
+        end else if (needed[c]) begin
+          oldest[c] <= needed_base[c];
+        end else if (asking[c]) begin
+          oldest[c] <= pending[c];
+        end else begin
+          oldest[c] <= stored[c];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window lists, heads and UW regions
   // ---------------------------------------------------------------------------
   oc_demod_window_list #(
@@ -510,11 +580,12 @@ module oc_demod_ingest
       .answer_here (answer_here),
       .answer_entry(answer_entry),
       .answer_keep (answer_keep),
+      .answer_base (answer_base),
       .answer_burst(answer_burst),
       .search_open (search_open),
       .region      (region),
-      .busy        (busy),
-      .region_base (region_base),
+      .needed      (needed),
+      .needed_base (needed_base),
       .pop_free    (pop_free),
       .pop_carrier (pop_carrier),
       .pop_entry   (pop_entry),

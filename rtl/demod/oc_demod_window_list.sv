@@ -37,15 +37,16 @@ module oc_demod_window_list
     input logic [Carriers-1:0] answer_here,
     input logic [  EntryW-1:0] answer_entry,
     input logic                answer_keep,
+    input logic [  CountW-1:0] answer_base,
     input burst_t              answer_burst,
 
     // Regions queued by heads that are the open window
     output logic [Carriers-1:0] search_open,
 
-    // UW regions
+    // UW regions, and the oldest beat that they or the list still need
            oc_demod_region_if.queue region,
-    output logic               [Carriers-1:0] busy,
-    output logic               [  CountW-1:0] region_base[Carriers],
+    output logic               [Carriers-1:0] needed,
+    output logic               [  CountW-1:0] needed_base[Carriers],
     output logic                              pop_free,
     output logic               [CarrierW-1:0] pop_carrier,
     output logic               [  EntryW-1:0] pop_entry,
@@ -86,12 +87,19 @@ module oc_demod_window_list
   // head_open:   the head is the open window and reads its fields from there
   // single:      the first window is the only one
   // region_sent: the head has queued its region
+  // busy:        its region is in the queue or the UW engine
+  //
+  // Until the first window is loaded, head_base holds a count at or below
+  // its base: the window's own base when it joined an empty list, or the end
+  // of the head before it. A head with a window behind it is never the open
+  // window, so its end is in head_end.
   logic   [Carriers-1:0] listed;
   logic   [Carriers-1:0] single;
   logic   [Carriers-1:0] loaded;
   logic   [Carriers-1:0] head_open;
   logic   [Carriers-1:0] region_sent;
   logic   [Carriers-1:0] head_reached;
+  logic   [Carriers-1:0] busy;
   logic   [  EntryW-1:0] first       [Carriers];
   logic   [  EntryW-1:0] last        [Carriers];
   logic   [  EntryW-1:0] head_next   [Carriers];
@@ -460,9 +468,17 @@ module oc_demod_window_list
           if (single[c]) begin
             listed[c] <= 1'b0;
           end else begin
-            first[c]  <= head_next[c];
-            single[c] <= head_next[c] == last[c];
+            first[c]     <= head_next[c];
+            single[c]    <= head_next[c] == last[c];
+            head_base[c] <= head_end[c];
           end
+        end
+
+        // Base of a window that an empty list takes. Any answer writes it, so
+        // that the output's reservation stays off the write, and one that is
+        // not kept leaves the list empty.
+        if (answer_valid && answer_here[c] && (!listed[c] || (close_first[c] && single[c]))) begin
+          head_base[c] <= answer_base;
         end
 
         // Kept window appended
@@ -528,9 +544,23 @@ module oc_demod_window_list
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Oldest beat still needed
+  // ---------------------------------------------------------------------------
+  // A region entry keeps its base until the carrier's next push, which waits
+  // until the pipeline has taken the estimate. The engine's result clears
+  // busy and sets the estimate's valid bit on the same edge, so the region
+  // is covered without a gap. The queued region is older than any window in
+  // the list. region_base is read by the checkers only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CountW-1:0] region_base[Carriers];
+  // verilator lint_on UNUSEDSIGNAL
+
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
       region_base[c] = entry[c].base;
+      needed[c]      = busy[c] || region.waiting[c] || listed[c];
+      needed_base[c] = (busy[c] || region.waiting[c]) ? entry[c].base : head_base[c];
     end
   end
 

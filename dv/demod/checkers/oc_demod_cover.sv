@@ -46,11 +46,13 @@ module oc_demod_cover
     input logic                answer_drop,
     input logic [CarrierW-1:0] answer_carrier,
     input logic [Carriers-1:0] answer_own,
+    input logic [  CountW-1:0] answer_base,
     input logic [Carriers-1:0] give_back,
     input logic [Carriers-1:0] region_busy,
-    input logic [  CountW-1:0] region_base          [Carriers],
     input logic [  CountW-1:0] ring_stored          [Carriers],
     input logic [  CountW-1:0] ring_tail            [Carriers],
+    input logic [  CountW-1:0] ring_oldest          [Carriers],
+    input logic [Carriers-1:0] pipeline_holding,
     input logic [         7:0] region_lists,
     input logic                region_done,
     input logic [CarrierW-1:0] region_done_carrier,
@@ -117,19 +119,15 @@ module oc_demod_cover
   // ---------------------------------------------------------------------------
   // Ring occupancy
   // ---------------------------------------------------------------------------
-  // From the oldest beat still needed, by the pipeline or a queued region, to
-  // the newest stored
+  // From the oldest beat still needed to the newest stored
   logic [Carriers-1:0] ring_top;
   logic                tail_unread;
 
   always_comb begin
     for (int c = 0; c < Carriers; c++) begin
-      logic [CountW-1:0] behind_tail;
-      logic [CountW-1:0] behind_region;
-      behind_tail = ring_stored[c] - ring_tail[c];
-      behind_region = ring_stored[c] - region_base[c];
-      ring_top[c]   = (behind_tail > RingTopClass) ||
-          (region_busy[c] && (behind_region > RingTopClass));
+      logic [CountW-1:0] behind;
+      behind      = ring_stored[c] - ring_oldest[c];
+      ring_top[c] = behind > RingTopClass;
     end
   end
 
@@ -163,6 +161,45 @@ module oc_demod_cover
       window_active[region_done_carrier] && !window_searched[region_done_carrier];
 
   assign drop_behind = answer_drop && (answer_own == '0);
+
+  // A window without a burst whose beats could not be given back, because
+  // its answer came after its carrier's next start, and whose first beat the
+  // oldest needed count then passes while the pipeline held no burst of the
+  // carrier. The count is a cycle old, so the pipeline is taken a cycle old
+  // as well.
+  logic [Carriers-1:0] late_drop;
+  logic [  CountW-1:0] late_base      [Carriers];
+  logic [Carriers-1:0] holding_before;
+  logic [Carriers-1:0] late_passed;
+  logic                released_by_age;
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      logic [CountW-1:0] ahead;
+      ahead          = ring_oldest[c] - late_base[c];
+      late_passed[c] = late_drop[c] && (ahead != '0) && !ahead[CountW-1];
+    end
+  end
+
+  assign released_by_age = (late_passed & ~holding_before) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_drop      <= '0;
+      holding_before <= '0;
+    end else begin
+      holding_before <= pipeline_holding;
+      for (int c = 0; c < Carriers; c++) begin
+        if (late_passed[c]) begin
+          late_drop[c] <= 1'b0;
+        end else if (answer_drop && (answer_carrier == CarrierW'(c)) && !give_back[c] &&
+                     !late_drop[c]) begin
+          late_drop[c] <= 1'b1;
+          late_base[c] <= answer_base;
+        end
+      end
+    end
+  end
 
   // Due for a region push in every respect but the waiting estimate
   assign push_held = list_loaded & ~head_sent & (head_reached | head_ended) & ~region_busy &
@@ -269,6 +306,9 @@ module oc_demod_cover
 
   c_drop_behind_newest :
   cover property (@(posedge clk) disable iff (!rst_n) drop_behind);
+
+  c_late_drop_released :
+  cover property (@(posedge clk) disable iff (!rst_n) released_by_age);
 
   c_push_held_by_estimate :
   cover property (@(posedge clk) disable iff (!rst_n) push_held != '0);

@@ -22,6 +22,8 @@ module oc_demod_ingest_checker
     input logic [Carriers-1:0] busy,
     input logic [  CountW-1:0] region_base [Carriers],
     input logic [  CountW-1:0] tail        [Carriers],
+    input logic [Carriers-1:0] holding,
+    input logic [  CountW-1:0] oldest      [Carriers],
     input logic [  CountW-1:0] shown       [Carriers],
 
     // Beat decision
@@ -55,6 +57,7 @@ module oc_demod_ingest_checker
     input logic [Carriers-1:0] listed,
     input logic [  EntryW-1:0] first       [Carriers],
     input logic [Carriers-1:0] loaded,
+    input logic [Carriers-1:0] region_sent,
     input logic [Carriers-1:0] now_ended,
     input logic [  CountW-1:0] now_end     [Carriers],
     input logic [Carriers-1:0] close,
@@ -86,6 +89,37 @@ module oc_demod_ingest_checker
   localparam logic [CountW-1:0] RingFull = CountW'(RingDepth);
 
   // ---------------------------------------------------------------------------
+  // Window bases
+  // ---------------------------------------------------------------------------
+  // The base of every window by pool entry, and per carrier the bases of the
+  // windows whose lookups are unanswered, in start order
+  logic [  CountW-1:0] entry_base     [Windows];
+  logic [  CountW-1:0] unanswered     [Carriers][$];
+  logic [Carriers-1:0] asked;
+  logic [  CountW-1:0] asked_base     [Carriers];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (unanswered[c]) unanswered[c].delete();
+    end else begin
+      if (answer_valid && unanswered[answer_carrier].size() != 0) begin
+        void'(unanswered[answer_carrier].pop_front());
+      end
+      if (beat_valid && start) begin
+        entry_base[free_entry] <= stored[beat_carrier];
+        unanswered[beat_carrier].push_back(stored[beat_carrier]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Carriers; c++) begin
+      asked[c]      = unanswered[c].size() != 0;
+      asked_base[c] = asked[c] ? unanswered[c][0] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sample port
   // ---------------------------------------------------------------------------
   a_ready_out_of_reset :
@@ -95,27 +129,103 @@ module oc_demod_ingest_checker
   // ---------------------------------------------------------------------------
   // Ring occupancy and the stored count
   // ---------------------------------------------------------------------------
+  // Count a is later than count b, within half the count range
+  function automatic logic later(input logic [CountW-1:0] a, input logic [CountW-1:0] b);
+    logic [CountW-1:0] difference;
+    difference = a - b;
+    return (difference != '0) && !difference[CountW-1];
+  endfunction
+
+  logic [CountW-1:0] oldest_before[Carriers];
+
+  always_ff @(posedge clk) begin
+    oldest_before <= oldest;
+  end
+
   for (genvar c = 0; c < Carriers; c++) begin : g_carrier
-    a_occupancy_tail :
-    assert property (@(posedge clk) disable iff (!rst_n) CountW'(stored[c] - tail[c]) <= RingFull)
+    a_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) CountW'(stored[c] - oldest[c]) <= RingFull)
     else
       $error(
-          "%m: carrier %0d ring holds %0d beats past the pipeline",
+          "%m: carrier %0d ring holds %0d beats past the oldest needed",
           c,
           $sampled(
-              CountW'(stored[c] - tail[c])
+              CountW'(stored[c] - oldest[c])
           )
       );
 
-    a_occupancy_region :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        busy[c] |-> CountW'(stored[c] - region_base[c]) <= RingFull)
+    a_oldest_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) !later(oldest_before[c], oldest[c]))
     else
       $error(
-          "%m: carrier %0d ring holds %0d beats past its UW region",
+          "%m: carrier %0d oldest needed count moves back from %0d to %0d",
           c,
           $sampled(
-              CountW'(stored[c] - region_base[c])
+              oldest_before[c]
+          ),
+          $sampled(
+              oldest[c]
+          )
+      );
+
+    a_oldest_tail :
+    assert property (@(posedge clk) disable iff (!rst_n) holding[c] |-> !later(oldest[c], tail[c]))
+    else
+      $error(
+          "%m: carrier %0d oldest needed count %0d passes the pipeline's tail %0d",
+          c,
+          $sampled(
+              oldest[c]
+          ),
+          $sampled(
+              tail[c]
+          )
+      );
+
+    a_oldest_region :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[c] || waiting[c] |-> !later(oldest[c], region_base[c]))
+    else
+      $error(
+          "%m: carrier %0d oldest needed count %0d passes its queued region at %0d",
+          c,
+          $sampled(
+              oldest[c]
+          ),
+          $sampled(
+              region_base[c]
+          )
+      );
+
+    // Once the head has queued its region, the region and then the pipeline
+    // hold its beats
+    a_oldest_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        listed[c] && !(loaded[c] && region_sent[c]) |-> !later(oldest[c], entry_base[first[c]]))
+    else
+      $error(
+          "%m: carrier %0d oldest needed count %0d passes its list's first window at %0d",
+          c,
+          $sampled(
+              oldest[c]
+          ),
+          $sampled(
+              entry_base[first[c]]
+          )
+      );
+
+    a_oldest_unanswered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        asked[c] |-> !later(oldest[c], asked_base[c]))
+    else
+      $error(
+          "%m: carrier %0d oldest needed count %0d passes its oldest unanswered window at %0d",
+          c,
+          $sampled(
+              oldest[c]
+          ),
+          $sampled(
+              asked_base[c]
           )
       );
 

@@ -110,9 +110,10 @@ int unsigned    tb_ring_faults;
 tb_ring_event_t tb_ring_regions[$];
 tb_ring_event_t tb_ring_ends[$];
 
-// Beats from the pipeline's oldest unread to the newest stored, of the last
-// edge, as the ingest's full check counts them
+// Beats from the ingest's oldest needed count to the newest stored, of the
+// last edge, as the ingest's full check counts them, and their highest value
 int unsigned    tb_ring_behind  [64];
+int unsigned    tb_ring_count_max;
 
 // Regions and window ends of one carrier, in order
 function automatic void tb_ring_windows(int unsigned carrier, ref tb_ring_event_t regions[$],

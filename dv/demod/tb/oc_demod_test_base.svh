@@ -114,8 +114,9 @@ class oc_demod_test;
     end
     tb_figure("ring_occupancy_max", $sformatf("%0d (carrier %0d)", tb_ring_occupancy_max,
                                               tb_ring_occupancy_carrier));
+    tb_figure("ring_count_max", $sformatf("%0d", tb_ring_count_max));
     if (tb_ring_faults != 0)
-      tb_error("ring", $sformatf("%0d decisions without a region", tb_ring_faults));
+      tb_error("ring", $sformatf("%0d window or region faults", tb_ring_faults));
   endfunction
 
   // A list up to 17 superframes ahead of the input waits only while slots

@@ -65,6 +65,7 @@ oc_demod_region_if      ingest, uw           UW regions in class order and their
 oc_demod_ring_read_if   uw or track, ring    Ring reads, two beats per request for the UW engine
 oc_demod_estimate_if    uw, track            Estimates of each carrier's next burst
 oc_demod_window_if      ingest, track        Stored beat counts, window ends, the pipeline's read tails
+                                             and the bursts it holds
 oc_demod_stream_if      track, demap, out    Header, estimate, symbol or LLR, and trailer items
 ======================= ==================== =============================================================
 
@@ -158,18 +159,54 @@ It latches W, gives the window an entry of the window pool and queues the
 slot's lookup with the entry's number. A lookup takes at least five cycles,
 so the window's first beats are written to the ring at once. A window start
 never waits for earlier windows of its carrier. The lookup queue holds 64
-requests and the plan unit takes one every two cycles, which serves every
-load of fewer than one start every two cycles over time. A start that finds
-the queue full is not made: its beats are not stored and its record leaves
-with GAP at the bank close.
+requests and the plan unit takes one every cycle. Starts come at most one a
+cycle, one per beat, so a request waits in the queue only while the plan
+unit holds lookups for its NO_EPOCH queue, and a lookup is otherwise
+answered six cycles after its start beat. A start that finds the queue full,
+which only NO_EPOCH bursts held by the side output can bring about, is not
+made: its beats are not stored and its record leaves with GAP at the bank
+close.
 
 Each carrier's ring is continuous. The ingest counts the beats it has stored
 per carrier, and a beat goes to ring address count mod 128 in the bank of
 its carrier pair and count parity. Read positions are never reset at a window
 start, because the tail of one burst can still be unread when the next window
-opens. A write that would reach the oldest beat still needed, either the
-start of the carrier's UW region in the queue or the UW engine or the symbol
-pipeline's tail, is an overrun.
+opens. A beat finds the ring full, and is an overrun, when the stored count
+is 128 or more past the carrier's oldest needed count.
+
+The oldest needed count of a carrier is the first of these that applies:
+
+1. The symbol pipeline's tail, while the pipeline holds a burst of the
+   carrier, from the take of its estimate to the take of its window end.
+2. The base of the carrier's UW region, while the region is in the queue or
+   the UW engine, or its estimate waits for the pipeline.
+3. The base of the first window in the carrier's list, while the list holds
+   a window.
+4. A count at or below the base of the carrier's oldest window whose lookup
+   is unanswered.
+5. The stored count.
+
+Each term is older than those after it. The pipeline takes a carrier's
+estimates in slot order, a region is queued only after the pipeline has
+taken the estimate before it, and lookups are answered in start order, so
+every unanswered window is newer than every answered one. The engine's
+result clears the region's busy flag and sets the estimate's valid bit on
+the same edge, and the take of the estimate clears that bit on the edge at
+which the pipeline starts to hold the burst, so the terms follow each other
+without a gap. The count never moves back, so the full test takes it from a
+register a cycle old, which only makes the test more careful.
+
+The fourth term is kept per carrier. It is set to the new window's base at a
+start that finds none of the carrier's windows unanswered. Each lookup
+request carries its window's base, so an answer that leaves later windows
+unanswered sets the term to the answered window's base. A window end sent
+while windows of the carrier wait for their answers sets it to that end,
+where the next window starts; without this rule the count would fall back
+from the pipeline's tail to the base of a kept window once the pipeline is
+done with it, if the next window's answer comes late. Until the first window
+of a list is loaded into the head flops, the list term uses the window's own
+base, taken from its lookup request when it joins an empty list, or the end
+of the head before it.
 
 A carrier has at most one open window, whose state sits in flops. The window
 ends at a skip, at a beat of a later superframe, at a full ring, at its last
@@ -191,8 +228,9 @@ burst, which the plan unit sends on its side path, or a burst that cannot
 reserve) ends the window if it is still open and frees the entry. When that
 window is still the carrier's newest and no start of the carrier comes in
 the same cycle, its beats are given back by setting the stored count back to
-the window's base. Otherwise they stay unused in the ring until the
-pipeline's tail passes them.
+the window's base. Otherwise they stay in the ring only until the oldest
+needed count passes them, at the carrier's next lookup answer or once its
+older windows are done, however late the answer comes.
 
 Only the first window of each list, the head, deals with the units
 downstream. A refill server, one carrier per cycle and lowest first, loads a
@@ -228,17 +266,18 @@ window's beat before it has the end of the window it tracks.
 
 The UW region takes the burst record from the burst store when it leaves the
 queue, and the pool entry is freed then. An entry in use thus belongs to a
-window whose lookup is unanswered (at most 64 in the lookup queue and 3 in
-the plan unit) or to a hit whose region has not left the queue. Such a hit
-has not written its header, so it holds the three output beats it reserved,
-and there are at most 170 of them within the 512 beats of the output queue.
-At most 237 entries are in use, and the pool and the burst store hold 256.
+window whose lookup is unanswered (at most 64, since a request keeps its
+place in the lookup queue until its answer, and one answer being taken) or
+to a hit whose region has not left the queue. Such a hit has not written its
+header, so it holds the three output beats it reserved, and there are at
+most 170 of them within the 512 beats of the output queue. At most 235
+entries are in use, and the pool and the burst store hold 256.
 The free entries are kept as a bitmap, so the pool is ready in the first
 cycle after reset.
 
-Windows waiting in a list keep their beats in the ring. The pipeline's tail
-never passes the base of a window that the pipeline has not taken, so it
-stays the oldest beat still needed.
+Windows waiting in a list keep their beats in the ring through the list
+term, and the pipeline's tail never passes the base of a window that the
+pipeline has not taken.
 
 3.3 UW Engine
 -------------

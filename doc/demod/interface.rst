@@ -286,7 +286,7 @@ treated as below, in this order.
    carrier's previous beat ends the window: the burst gets status GAP and no
    later beat of it is stored. The beat itself is then taken as a new beat.
 4. A beat inside an open window is stored unless the carrier's ring is full
-   (section 7). A beat that finds the ring full ends the window with status
+   (section 10). A beat that finds the ring full ends the window with status
    OVERRUN. The rest of that window is not stored.
 
 A beat dropped by rule 1 or 2 is not the previous beat of rule 3. A beat of a
@@ -774,8 +774,12 @@ REPORTS_DROPPED, and raises DROP. Neither output ever holds the sample input.
 
 With the output ready, a burst's trailer leaves within 4,096 cycles of the
 last beat of its window. At the full load of the class grid (64 carriers,
-204.5 Msym/s), no beat is lost and no ring overruns: each carrier's ring
-holds 128 beats, and the occupancy of a ring, beats from the oldest unread
+204.5 Msym/s), no beat is lost and no ring overruns. Each carrier's ring
+holds 128 beats, and it is full when 128 beats are stored after the oldest
+beat that the block still needs. A beat is still needed while its burst is
+searched or demodulated, or while its window waits for its lookup or for an
+earlier burst of its carrier; the beats of a window found to have no burst
+are not. The occupancy of a ring, the beats from the oldest one still needed
 to the newest stored, stays at or below 120 on the worst mixes given in
 section 6 of the Oystercatcher Burst Demodulator Design.
 

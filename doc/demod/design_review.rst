@@ -197,10 +197,10 @@ D23  A cut of a head that was still the open window left    High     Fixed. That
      the head's end count in no flop, so the end was never           flops, so the count shown stops at its end from the
      sent or the pipeline read the next window's first               next cycle on
      beat as the old burst's
-D24  With nearly every beat a window start at full grid     Medium   Open. The plan unit takes one lookup every two cycles. README known issue
-     load (0.511 starts a cycle), the lookup queue fills             A start that finds the queue full is not made and its
-     after about 5,900 cycles, starts are refused and                record leaves with GAP at the bank close (Design 3.2)
-     lookups pass the 200 cycles of 5.3
+D24  With nearly every beat a window start at full grid     Medium   Fixed by the two-port burst table (section 5): the     rate_grid
+     load (0.511 starts a cycle), the lookup queue fills             plan unit takes a lookup every cycle, so the queue
+     after about 5,900 cycles, starts are refused and                never fills while the side output takes NO_EPOCH
+     lookups pass the 200 cycles of 5.3                              bursts (D33)
 D25  An undetected UW reported after its window was cut     Medium   Fixed. The result ends the open window only while a    pool_late_miss
      ended the carrier's newer open window                           flag marks it as the searched one. A cut in the same
                                                                      cycle decides
@@ -209,19 +209,17 @@ D26  An answer without a window burst did not end the       Medium   Fixed. A mi
      burst overran
 D27  A miss answer and a start of the same carrier in one   Medium   Fixed. The start wins and the missed window's beats    pool_meet
      cycle both wrote the stored count                               stay unused
-D28  Beats of a window answered as a miss after its         Low      Open. The tail moves only with the carrier's bursts,   README known issue
-     carrier's next start stay in the ring, so a carrier             so 128 such beats with no burst between them read as
-     without bursts can overrun after 128 of them                    a full ring. It needs lookups answered more than one
-                                                                     beat of the carrier late
+D28  Beats of a window answered as a miss after its         Low      Fixed. Lookups are answered within six cycles, and     rate_miss, jitter_pairs,
+     carrier's next start stay in the ring, so a carrier             the full test measures from the oldest beat still      jitter_fast, jitter_mix
+     without bursts can overrun after 128 of them                    needed (section 5, D35)
 D29  The bank close can send a record whose lookup is still Medium   No fault. Such a record leaves once, with GAP at the   close_queue
      queued in the ingest, and the lookup then finds it              close or as a window group
      again (6.3)
 D30  A lookup of a slot whose list is not written that far  Medium   No fault. The record taken later leaves only as a      unwritten_slot
      can find a record of the bank's earlier superframe              LATE burst, and no earlier record appears
-D31  Lookups first on the bank can hold s_list_tready low   Low      Open. With twelve class-0 carriers starting a window   list_tready (known issue)
-     past the 320 / 2^class cycles per list of 6.2 while             at every beat, TREADY is low about 7,900 cycles a
-     many carriers start windows in the bank being written           superframe against 3,840, and the last list comes
-                                                                     after the input has moved on and is dropped
+D31  Lookups first on the bank can hold s_list_tready low   Low      Fixed by the two-port burst table (section 5): lists   list_tready, table_small
+     past the 320 / 2^class cycles per list of 6.2 while             have the write port alone and write empty slots a
+     many carriers start windows in the bank being written           pair a cycle
 ==== ====================================================== ======== ====================================================== ==============================
 
 The window-start storms (storm, storm_region, storm_late, storm_stall,
@@ -229,3 +227,77 @@ storm_sweep and storm_reset) cut a window in each of 10 to 30 slots after a
 searched burst on twelve carriers, with output backpressure, late records,
 a move of two superframes and a reset among them, and check every group
 against the reference model.
+
+5 Review of the Two-Port Burst Table
+====================================
+
+The two-port burst table replaced the single-port banks of section 3.1 of
+the design, so that lookups take a request every cycle, lists have the write
+port alone, and whether a slot was looked up is kept in marks beside the
+table; and the ring's full test of section 3.2 now measures from the oldest
+beat still needed. Its plan was checked from the requirements, the current
+design, the datasheet and the failing cases alone, before its RTL was
+written, and was fixed from the findings below. The cases that found no
+fault were the bound of s_list_tready with lists written a pair a cycle,
+pairs never spanning two carriers (every base is even), the lookup rate
+against the input's start rate, stale entries across bank reuse and reset,
+the 241 pool entries in use at most, and the free time of one bank closed
+alone.
+
+==== ====================================================== ======== ====================================================== ==============================
+ID   Failing case                                           Severity Outcome                                                Covered by
+==== ====================================================== ======== ====================================================== ==============================
+D32  A second window start at a slot already looked up (a   High     Fixed. A lookup finds a record only when its slot      review4_repeat
+     skip after WINDOW was written lower lands on the new            comes after its carrier's last window start looked
+     offset 16 - W of that slot) would find its record               up in that superframe; otherwise it reads nothing
+     again, since lookups no longer clear the table
+D33  NO_EPOCH bursts that the side output holds back stop   High     Open. Outside the three causes this change mends;      README known issue
+     lookups: a NO_EPOCH burst waits while its carrier has           lookups still wait while the NO_EPOCH queue is full
+     a group open, and in a superframe without a MODCOD
+     bank, storms find NO_EPOCH bursts faster than the
+     output's one beat a cycle takes their three beats;
+     the lookup queue then fills and starts are refused
+D34  A record of a pair's second slot would rewrite the     Medium   Fixed. The writer keeps the entry as written (zero for review4_late_pair, table_pairs
+     pair with a LATE record of its first slot, which the            LATE), cleared at each header, and every lookup in
+     close then sent again                                           range marks its slot, written or not
+D35  Giving back the beats of a window without a burst      Medium   Fixed. The full test measures from the oldest beat     jitter_pairs, jitter_fast,
+     relied on the answer coming before the carrier's next           still needed (design 3.2), so such beats hold no ring  jitter_mix, rate_miss
+     start, which only beats at the class rate's spacing             space once the carrier's older windows are done with
+     give
+D36  A beat that moves cur back to a superframe whose bank  Medium   Open. Outside the three causes this change mends       README known issue
+     is closing lets a list of that superframe take a
+     second bank
+D37  The close of a bank waits for a list still being       Medium   Open. Outside the three causes this change mends       README known issue
+     written into it and for the side output, which takes
+     a burst every three cycles, so two banks closing
+     together, a bank with many records never looked up or
+     a list source that stops within a list can pass the
+     4,400 cycles of 6.2
+D38  A read-modify-write of the marks needs forwarding      Medium   Fixed. Marks are written with a bit mask and never     Plan checker model of the
+     whose depth depends on the stages added for timing,             read by lookups; the first write of a word since the   marks, table_reuse
+     and the cycle of the entry pick was crowded                     bank was freed writes the whole word. Each bank picks
+                                                                     its entry and mark before the choice among banks
+D39  A lookup that reads the word being rewritten depends   Medium   Fixed. It takes the word written                       review4_collide, plan checker
+     on what the macro returns on a collision
+D40  The record write ran from the list port and the        Medium   Fixed. The table write is registered a cycle after     make synth-demod
+     ingest's lookup queue through the LATE test to the              the beat, and the LATE test counts the request on
+     table write enable                                              offer in the cycle before
+D41  The table takes 306 register-file macros (28 of 64     Medium   Open. Taken for the two ports; 83,382 um2 of macros    Not laid out
+     bits unused), a placement and pin-access risk                   against 120,739 before. The demodulator is not laid
+                                                                     out yet
+D42  A held record could pair across lists of one carrier   Low      Fixed with D34: the held entry is cleared at each      review4_partner
+     and base in two superframes                                     header
+D43  The LATE test must see a start no later than that      Low      No fault. It counts the request on offer               review4_collide
+     start's table read
+D44  The last window start of a carrier keeps only the      Medium   Open. Found while building the table; outside the      README known issue
+     8-bit superframe tag, so after 129 to 255 superframes           three causes
+     without a start of the carrier its next list's
+     records are LATE and its first lookup finds no record
+==== ====================================================== ======== ====================================================== ==============================
+
+The tests of this change were written from the datasheet by verifiers who
+did not read the RTL: rate_grid, rate_miss and the TREADY checks of
+list_tready from the three failing inputs (each failed on the single-port
+table), the table tests (pairs, close, reuse, small lists during a storm,
+reset), the review cases above, and the jitter tests, which storm at uneven
+spacing and at twice a carrier's rate (each failed on the old full test).

@@ -256,7 +256,9 @@ D33  NO_EPOCH bursts that the side output holds back stop   High     Open. Outsi
      a group open, and in a superframe without a MODCOD
      bank, storms find NO_EPOCH bursts faster than the
      output's one beat a cycle takes their three beats;
-     the lookup queue then fills and starts are refused
+     the lookup queue then fills and starts are refused.
+     A LATE record waits for the side output with
+     s_list_tready low in the same way
 D34  A record of a pair's second slot would rewrite the     Medium   Fixed. The writer keeps the entry as written (zero for review4_late_pair, table_pairs
      pair with a LATE record of its first slot, which the            LATE), cleared at each header, and every lookup in
      close then sent again                                           range marks its slot, written or not

@@ -5,8 +5,13 @@
 module oc_demod_cover
   import oc_demod_pkg::*;
 #(
-    parameter  int unsigned Windows = 256,
-    localparam int unsigned EntryW  = $clog2(Windows)
+    parameter  int unsigned Windows     = 256,
+    localparam int unsigned EntryW      = $clog2(Windows),
+    localparam int unsigned Banks       = ListSuperframes,
+    localparam int unsigned BankW       = $clog2(Banks),
+    localparam int unsigned MarkWords   = TableSlots / 64,
+    localparam int unsigned MarkAddrW   = $clog2(MarkWords),
+    localparam int unsigned TableEntryW = 1 + TidW + ModcodW
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,7 +80,44 @@ module oc_demod_cover
     input logic       [ModulationW-1:0] modulation,
 
     // Output events
-    input logic [Counters-1:0] out_count
+    input logic [Counters-1:0] out_count,
+
+    // Burst table lookups, by stage
+    input logic                                  lookup_valid,
+    input logic                                  lookup_ready,
+    input logic                                  lookup_take,
+    input logic                                  l1_valid,
+    input logic                                  l2_valid,
+    input logic                                  l2_after,
+    input logic                                  l2_found,
+    input logic                                  l2_present,
+    input logic                 [     SlotW-1:0] l2_slot,
+    input logic                 [    ClassW-1:0] l2_class,
+    input logic                                  l3_valid,
+    input logic                                  l3_read,
+    input logic                                  l3_forward,
+    input logic                                  l3_mark,
+    input logic                 [     BankW-1:0] l3_bank,
+    input logic                 [TableAddrW-1:0] l3_addr,
+    input logic [Banks-1:0][MarkWords-1:0]       marks_valid,
+    input logic                                  l4_record,
+    input logic                                  l4_forward,
+
+    // Burst table writes
+    input logic                   record_store,
+    input logic                   record_below,
+    input logic                   record_odd,
+    input logic                   record_late,
+    input logic [TableEntryW-1:0] low_entry,
+
+    // Bank close
+    input logic                   sweep_read,
+    input logic [   CarrierW-1:0] sweep_carrier,
+    input logic [TableEntryW-1:0] sweep_entry,
+    input logic                   sweep_looked,
+    input logic                   sweep_push,
+    input logic                   bank_free,
+    input logic [      BankW-1:0] bank_free_index
 );
 
   localparam logic [AxiAddrW-1:0] RegWindow = 12'h010;
@@ -177,6 +219,72 @@ module oc_demod_cover
 
   assign sf_wrap = s_sample_tvalid && s_sample_tready && cur_valid && (cur_sf == 8'hFF) &&
       (s_sample_tuser[CarrierW+:SfTagW] == 8'h00);
+
+  // ---------------------------------------------------------------------------
+  // Burst table lookups
+  // ---------------------------------------------------------------------------
+  logic             start_repeated;
+  logic             mark_write;
+  logic             mark_first;
+  logic [Banks-1:0] bank_reused;
+
+  // A start at or behind the carrier's last one, of a slot that would
+  // otherwise be read
+  assign start_repeated = l2_valid && !l2_after && l2_found && l2_present &&
+      (l2_slot < class_slots(l2_class));
+
+  assign mark_write = l3_valid && l3_mark;
+  assign mark_first = !marks_valid[l3_bank][l3_addr[TableAddrW-1-:MarkAddrW]];
+
+  // Banks freed at least once, whose marks arrays hold old words
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_reused <= '0;
+    end else if (bank_free) begin
+      bank_reused[bank_free_index] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Burst table writes
+  // ---------------------------------------------------------------------------
+  // A record below the write pointer is the odd slot of the pair written
+  // last, so the record stored before it is that pair's even slot.
+  logic pair_rewrite;
+  logic even_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      even_late <= 1'b0;
+    end else if (record_store) begin
+      even_late <= record_late && !record_odd;
+    end
+  end
+
+  assign pair_rewrite = record_store && record_below && record_odd;
+
+  // ---------------------------------------------------------------------------
+  // Bank close
+  // ---------------------------------------------------------------------------
+  // A GAP record of the carrier under sweep, followed by a looked-up slot of
+  // the same carrier: the record's slot was skipped by its lookups.
+  logic                gap_sent;
+  logic [CarrierW-1:0] gap_carrier;
+  logic                close_skipped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_sent    <= 1'b0;
+      gap_carrier <= '0;
+    end else if (bank_free) begin
+      gap_sent <= 1'b0;
+    end else if (sweep_push) begin
+      gap_sent    <= 1'b1;
+      gap_carrier <= sweep_carrier;
+    end
+  end
+
+  assign close_skipped = sweep_read && sweep_looked && gap_sent && (gap_carrier == sweep_carrier);
 
   // ---------------------------------------------------------------------------
   // Trailer status codes
@@ -293,5 +401,51 @@ module oc_demod_cover
 
   c_report_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) out_count[CountReportsDropped]);
+
+  // ---------------------------------------------------------------------------
+  // Burst table
+  // ---------------------------------------------------------------------------
+  c_lookup_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_take && l1_valid);
+
+  c_lookup_held_no_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready);
+
+  c_lookup_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) l3_valid && l3_read && l3_forward);
+
+  c_lookup_bypass_record :
+  cover property (@(posedge clk) disable iff (!rst_n) l4_record && l4_forward);
+
+  c_start_repeated :
+  cover property (@(posedge clk) disable iff (!rst_n) start_repeated);
+
+  c_pair_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pair_rewrite && low_entry[TableEntryW-1]);
+
+  c_pair_late_even :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rewrite && even_late && !record_late);
+
+  c_pair_late_odd :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pair_rewrite && record_late && low_entry[TableEntryW-1]);
+
+  c_mark_word :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_write && mark_first);
+
+  c_mark_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_write && !mark_first);
+
+  c_mark_word_reused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mark_write && mark_first && bank_reused[l3_bank]);
+
+  c_close_looked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sweep_read && sweep_entry[TableEntryW-1] && sweep_looked);
+
+  c_close_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) close_skipped);
 
 endmodule

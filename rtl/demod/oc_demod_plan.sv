@@ -2,6 +2,20 @@
 // oc_demod_plan.sv : burst table, list intake, lookups and bank close
 // =============================================================================
 
+// The burst table (spec 5) holds Banks superframe banks, each a two-port
+// array of 2,048 words that hold the entries {valid, tid, modcod} of an even
+// slot and the odd slot after it. A bank is taken from the free pool by the
+// first list of a superframe and tagged with its superframe; it is closed
+// when the input superframe cur moves ahead of it, swept for the records
+// never looked up, and freed.
+//
+// Only the list writer writes the table. Lookups, one a cycle, read open
+// banks and the close sweep reads closing ones. A lookup does not clear what
+// it reads: it sets the slot's bit in the bank's looked-up marks, and the
+// sweep sends only records whose mark is clear. Per bank the flops hold the
+// superframe, the epoch, the chosen MODCOD bank, the slots taken, the last
+// carrier and a valid bit per marks word; per bank and carrier the list's
+// presence, class, base and first slot not looked up.
 module oc_demod_plan
   import oc_demod_pkg::*;
 #(

@@ -2,6 +2,13 @@
 // oc_demod_plan_close.sv : bank close sweep
 // =============================================================================
 
+// Closes one table bank at a time (spec 5.2). For each carrier with a list in
+// the bank, in carrier order, it reads the slots from the carrier's first slot
+// not looked up to its last, one a cycle, with each slot's looked-up mark, and
+// every record whose mark is clear leaves as a side burst with status GAP.
+// When the last read has returned the bank is freed and its MODCOD reference
+// is given back. The sweep waits while a list is still being written into the
+// bank or a lookup of it is in flight.
 module oc_demod_plan_close
   import oc_demod_pkg::*;
 #(

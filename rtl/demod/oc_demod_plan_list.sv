@@ -2,6 +2,17 @@
 // oc_demod_plan_list.sv : burst-list intake, checks and table writes
 // =============================================================================
 
+// Takes the lists of s_list (spec 6.2), checks them, and writes every slot of
+// an accepted list into its table bank, a pair of slots per word: a record in
+// the cycle its beat is taken, with the even record this list has just
+// written when the record is for the odd slot of that pair, and the pairs
+// without a record empty. A LATE record is written as an empty entry. The
+// write reaches the table a cycle later.
+//
+// tready is low in reset, while a header is held (its superframe 18 or more
+// ahead of cur, or no bank free for a new superframe), while the pairs below
+// the presented record or after the last record are written empty, one a
+// cycle, and while a LATE record waits for the side output.
 module oc_demod_plan_list
   import oc_demod_pkg::*;
 #(
